@@ -1,0 +1,76 @@
+# ============================================================================
+# Makefile : lint, elaboration and tests of Honeydew-SCS
+# ============================================================================
+
+BUILD_DIR ?= build
+BUILD     ?= default
+TEST      ?= smoke
+SEED      ?= 1
+BENCH     ?= top
+
+.DEFAULT_GOAL := all
+
+include tools/tools.mk
+
+# ----------------------------------------------------------------------------
+# Builds
+# ----------------------------------------------------------------------------
+PARAMS_default := CARTESIAN=1 CAL=1
+PARAMS_phase   := CARTESIAN=0 CAL=0
+BUILDS         := default phase
+
+RTL_F   := rtl/hds.f
+SVA_F   := rtl/sva.f
+TB_F    := dv/tb.f
+MODEL_C := dv/model/hds_model.c dv/model/hds_real.c
+
+# Unit benches: name, file list and top
+UNIT_arg  := dv/unit/hds_arg_tb.f hds_arg_tb
+UNIT_asin := dv/unit/hds_asin_tb.f hds_asin_tb
+UNIT_cal  := dv/unit/hds_cal_tb.f hds_cal_tb
+
+.PHONY: all lint elab test sim clean tools-check $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+all: lint elab test
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	verilator --lint-only -Wall --top-module hds_top -f $(RTL_F) -f $(SVA_F) \
+	  $(foreach p,$(PARAMS_$*),-G$(p)) rtl/lint.vlt
+	slang --top hds_top -f $(RTL_F) -f $(SVA_F) $(foreach p,$(PARAMS_$*),-G $(p)) \
+	  -Weverything --ignore-unknown-modules=false -q
+
+# ----------------------------------------------------------------------------
+# Structural elaboration
+# ----------------------------------------------------------------------------
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	$(call elab_run,$(RTL_F),hds_top,$(PARAMS_$*))
+
+# ----------------------------------------------------------------------------
+# Simulation
+# ----------------------------------------------------------------------------
+# One run: BENCH=top|arg|asin|cal, BUILD, TEST, SEED, OUT (dump folder)
+OUT ?= $(BUILD_DIR)/run/$(BENCH)-$(BUILD)-$(TEST)-$(SEED)
+
+sim:
+	mkdir -p $(OUT)
+ifeq ($(BENCH),top)
+	$(call sim_run,$(RTL_F) $(SVA_F) $(TB_F),$(MODEL_C),hds_tb,$(SEED),$(PARAMS_$(BUILD)),\
+	  +HDS_TEST=$(TEST) +HDS_OUT=$(OUT) $(PLUSARGS))
+else
+	$(call sim_run,$(RTL_F) $(SVA_F) $(word 1,$(UNIT_$(BENCH))),$(MODEL_C),\
+	  $(word 2,$(UNIT_$(BENCH))),$(SEED),,+HDS_TEST=$(TEST) +HDS_OUT=$(OUT) $(PLUSARGS))
+endif
+
+test:
+	python3 dv/run_tests.py --list dv/tests.list --known dv/known_issues.list \
+	  --build-dir $(BUILD_DIR)
+
+clean:
+	rm -rf $(BUILD_DIR)

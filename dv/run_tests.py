@@ -1,0 +1,99 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run_tests.py : runs the regression list and summarizes it
+# ============================================================================
+"""Runs every line of the test list through `make sim`, then the line's check
+script on the run's output folder. A failing test that the known-issues list
+names is reported as known and does not fail the regression."""
+
+import argparse
+import concurrent.futures
+import os
+import subprocess
+import sys
+import time
+
+
+def read_list(path, with_reason):
+    entries = []
+    with open(path, encoding="utf-8") as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.split("#", 1)[0].strip()
+            if not line:
+                continue
+            words = line.split()
+            if with_reason:
+                if len(words) < 5:
+                    sys.exit(f"{path}:{number}: needs bench build test seed reason")
+                entries.append((tuple(words[:4]), " ".join(words[4:])))
+            else:
+                if len(words) not in (4, 5):
+                    sys.exit(f"{path}:{number}: needs bench build test seed [check]")
+                entries.append(words)
+    return entries
+
+
+def run_one(words, build_dir):
+    bench, build, test, seed = words[:4]
+    check = words[4] if len(words) == 5 else None
+    name = f"{bench}-{build}-{test}-{seed}"
+    out = os.path.abspath(os.path.join(build_dir, "run", name))
+    os.makedirs(out, exist_ok=True)
+    start = time.time()
+    command = ["make", "-s", "sim", f"BENCH={bench}", f"BUILD={build}", f"TEST={test}",
+               f"SEED={seed}", f"OUT={out}", f"BUILD_DIR={build_dir}"]
+    with open(os.path.join(out, "sim.log"), "w", encoding="utf-8") as log:
+        result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, check=False)
+    ok = result.returncode == 0 and passed_in_log(os.path.join(out, "sim.log"))
+    if ok and check:
+        with open(os.path.join(out, "check.log"), "w", encoding="utf-8") as log:
+            result = subprocess.run([sys.executable, check, out], stdout=log,
+                                    stderr=subprocess.STDOUT, check=False)
+        ok = result.returncode == 0
+    return name, ok, time.time() - start, out
+
+
+def passed_in_log(path):
+    # Every bench ends with exactly one line "HDS_RESULT PASS" or "HDS_RESULT FAIL"
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        results = [line.split()[1] for line in handle if line.startswith("HDS_RESULT ")]
+    return results == ["PASS"]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", required=True)
+    parser.add_argument("--known", required=True)
+    parser.add_argument("--build-dir", default="build")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    args = parser.parse_args()
+
+    tests = read_list(args.list, with_reason=False)
+    known = dict(read_list(args.known, with_reason=True))
+    if not tests:
+        sys.exit("no tests in the list")
+
+    passed = failed = known_failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, words, args.build_dir) for words in tests]
+        for future, words in zip(futures, tests):
+            name, ok, seconds, out = future.result()
+            key = tuple(words[:4])
+            if ok:
+                passed += 1
+                note = "  (on the known-issues list, now passes)" if key in known else ""
+                print(f"PASS   {name}  {seconds:6.1f} s{note}")
+            elif key in known:
+                known_failed += 1
+                print(f"KNOWN  {name}  {seconds:6.1f} s  {known[key]}  ({out})")
+            else:
+                failed += 1
+                print(f"FAIL   {name}  {seconds:6.1f} s  ({out})")
+
+    print(f"known issues failing: {known_failed}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
