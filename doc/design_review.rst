@@ -1,0 +1,87 @@
+=====================================
+Honeydew-SCS architecture review
+=====================================
+
+.. sectnum::
+
+Findings
+========
+
+The architecture was reviewed before design work by readers who had no part
+in it. They worked concrete cases through it and recomputed its budgets, and
+each fault they could show is listed below with its fix and the test or run
+that covers it. The table below gives the first review.
+
+======  ========  ===============================================  ===============================================  ====================================
+ID      Severity  Failing case                                     Fix                                              Covered by
+======  ========  ===============================================  ===============================================  ====================================
+DR-1    high      a1 = 16384, a2 = 16380, input (4, 1). An         The envelope leaves the polar stage still        phase-accuracy sweep of small inputs
+                  envelope scaled back to input units seeds the    normalized, with its shift count, so the seed    (``top phase_small``),
+                  reciprocal 3 % off, and one Newton step leaves   keeps its precision at every envelope.           ``arg`` unit bench
+                  both branch angles about 59 LSB off.
+DR-2    high      Feedback-path phase of 178 degrees with the      The offset difference is wrapped into            calibration convergence across the
+                  branches at +5 and -5 degrees. Halving the       [-1/2, 1/2) turn before it is halved, and every  feedback-path phase
+                  plain angle difference aims the offsets at       step is taken on the wrapped difference.         (``top cal_converge_wrap``)
+                  +175 and -175 degrees.
+DR-3    medium    Input (20000, 0) normalized to the top of        The larger component is normalized into          full-scale and diagonal corners
+                  the 20-bit path overflows once the CORDIC gain   [2^16, 2^17), and the CORDIC shifts are          (``top corners``), range assertion
+                  of 1.647 is applied.                             rounded.                                         in the polar checker
+DR-4    medium    A split accumulator copied and cleared in one    Three 16-bit segments, each copied and cleared   block sums compared bit for bit
+                  cycle moves the last pair's carry into the next  in the cycle the last carry reaches it.          (``cal sums``)
+                  block.
+DR-5    high      A swap closes the old bank. A calibration        The bank is closed from the swap until the last  ``top regs_closure``,
+                  commit 90 cycles later is not held, and the      slot using it has left and it has been           ``top cal_commit_closure``
+                  reload then overwrites half of it, so a mixed    reloaded. APB writes and commits are held, and
+                  bank goes live.                                  held writes land after the reload.
+DR-6    high      Calibration disabled mid-solve. The solver       A separate gain bank swapped only by the frame   ``top cal_disable``,
+                  later writes a1, and a calibration swap          strobe. Clearing the calibration enable          ``top gain_armed_cal``
+                  publishes a software edit in mid-frame.          discards the solve and pending update and
+                                                                   reloads the branch shadow.
+DR-7    medium    After a short reset in mid-traffic the outputs   A reset-cleared live bit selects a fixed idle    ``top reset_traffic``,
+                  carry dropped slots for about 117 cycles, and    pair until live slots arrive, and a reset-       ``top cal_reset_d255``
+                  the uninitialized delay line misaligns the       cleared fill count must pass d before pairs
+                  first calibration block.                         accumulate.
+DR-8    high      With the direction rule sign(x) sign(t - y)      The direction is +1 only when y is below the     last 4,000 energy codes below S and
+                  the arcsine settles on pi - asin(x) near 1, up   target and x is not negative, and the argument   above T (``top phase_limits``),
+                  to 27.5 LSB off.                                 never exceeds 1/sqrt(2).                         ``asin`` unit bench
+DR-9    high      The arcsine near abs(x) = 1 needs about 31-bit   The argument solver also forms sin(alpha) from   phase-accuracy tests, latency check
+                  paths, which take three to four stages per       the triangle height sqrt(P), and the arcsine     against the build register
+                  iteration under the stage rule and push the      takes the smaller of cos and sin on 20-bit
+                  latency to 134 to 151 cycles.                    paths.
+DR-10   medium    With 16-bit fields and step 2^-k, a truncated    The calibration state keeps eight more fraction  ``cal update_k5``, ``cal update_k7``
+                  step stops short of the target by up to 2^k      bits than the bank and writes the rounded
+                  LSB.                                             value.
+DR-11   high      a1 = 16384, a2 = 14602, input (4915, 0). The     In cosine mode alpha = pi/2 + asin(v) when       mismatched phase-accuracy sweep
+                  weaker branch has a negative cosine, and         x_k is negative.                                 (``top phase_mismatch``)
+                  pi/2 - asin(v) puts it a quarter turn off.
+DR-12   medium    A zero input leaves the vectoring CORDIC at      The zero input is flagged and theta forced to    ``top corners``, ``top underflow``
+                  0.277 turn, so idle slots differ from the        zero.
+                  fixed idle pair.
+======  ========  ===============================================  ===============================================  ====================================
+
+Second review
+=============
+
+A second reading of the architecture found the cases below. The table gives
+each case that held, its fix, and the test that covers it.
+
+======  ========  ===============================================  ===============================================  ====================================
+ID      Severity  Failing case                                     Fix                                              Covered by
+======  ========  ===============================================  ===============================================  ====================================
+SR-1    high      With calibration enabled, a commit swaps the     Only a frame strobe that swaps the gain bank     ``top gain_armed_cal``
+                  branch bank and clears the one armed bit, so a   clears the armed bit. With calibration enabled
+                  gain edit armed for the next frame strobe is     the gain swap does not wait for the branch
+                  lost without a missed-swap flag.                 shadow.
+SR-2    high      Offsets of 0.5 turn each, plant difference       One step of 2^-k times the wrapped error of the  ``cal offset_half_turn``
+                  0.02 turn. Damping each offset toward its own    offset difference, added half to offset1 and
+                  target moves them in opposite directions, and    taken half from offset2, which also keeps the
+                  the pair passes through antiphase.               common phase.
+SR-3    medium    Calibration re-enabled 96 pairs before a block   Enabling calibration clears the accumulators,    ``cal enable_clears``
+                  ends. The block is almost all old pairs, its     the pair and fill counts and starts an empty
+                  quality passes, and the update pulls a correct   block.
+                  setting back toward the old one.
+SR-4    medium    Feedback tready held low while calibration is    Feedback tready is high whenever out of reset    ``top cal_fb_queue``
+                  off. A receiver adapter's queue fills and        in builds with calibration, and beats are
+                  then adds its depth to the feedback delay, so    discarded while calibration is off.
+                  every block is refused.
+======  ========  ===============================================  ===============================================  ====================================
