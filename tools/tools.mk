@@ -13,10 +13,16 @@ sim_run = $(SIM_BIN) sim $(foreach f,$(1),-f $(f)) $(2) --top $(3) --seed $(4) \
 sim_random_state = --two-state=random:$(1) --two-state-module $(2)
 
 # Synthesis tool's structural lint: latches, loops, undriven and multiply
-# driven nets. $(1) file list, $(2) top, $(3) parameters as NAME=VALUE
-SYN_BIN ?= gatesyn
-elab_run = $(SYN_BIN) lint --top $(2) --rules chip --no-latches -f $(1) \
-           $(foreach p,$(3),-G $(p))
+# driven nets. The SRAM macro models are read as trusted sources. Any warning
+# fails the step too. $(1) file list, $(2) top, $(3) parameters as NAME=VALUE,
+# $(4) log file
+SYN_BIN   ?= gatesyn
+SRAM_VLOG := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+SRAM_OURS := --ours $(SRAM_VLOG)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v \
+             --ours $(SRAM_VLOG)/RM_IHPSG13_2P_256x32_c2_bm_bist.v
+elab_run = $(SYN_BIN) lint --top $(2) --rules chip --no-latches $(SRAM_OURS) -f $(1) \
+           $(foreach p,$(3),-G $(p)) > $(4) 2>&1 || { cat $(4); exit 1; }; \
+           cat $(4); ! grep -q -E '^(Warning|ERROR)' $(4)
 
 tools-check:
 	@command -v $(SIM_BIN) >/dev/null || { echo "missing simulator: $(SIM_BIN)" >&2; exit 1; }
