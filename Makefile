@@ -19,8 +19,10 @@ PARAMS_default := CARTESIAN=1 CAL=1
 PARAMS_phase   := CARTESIAN=0 CAL=0
 BUILDS         := default phase
 
-RTL_F   := rtl/hds.f
-SVA_F   := rtl/sva.f
+RTL_F_default := rtl/hds.f
+SVA_F_default := rtl/sva.f
+RTL_F_phase   := rtl/hds_phase.f
+SVA_F_phase   := rtl/sva_phase.f
 TB_F    := dv/tb.f
 MODEL_C := dv/model/hds_model.c dv/model/hds_real.c
 
@@ -38,19 +40,20 @@ all: lint elab test
 # ----------------------------------------------------------------------------
 lint: $(addprefix lint-,$(BUILDS))
 
-lint-%:
-	verilator --lint-only -Wall --top-module hds_top -f $(RTL_F) -f $(SVA_F) \
+$(addprefix lint-,$(BUILDS)): lint-%:
+	verilator --lint-only -Wall --top-module hds_top -f $(RTL_F_$*) -f $(SVA_F_$*) \
 	  $(foreach p,$(PARAMS_$*),-G$(p)) rtl/lint.vlt
-	slang --top hds_top -f $(RTL_F) -f $(SVA_F) $(foreach p,$(PARAMS_$*),-G $(p)) \
-	  -Weverything --ignore-unknown-modules=false -q
+	slang --top hds_top -f $(RTL_F_$*) -f $(SVA_F_$*) $(foreach p,$(PARAMS_$*),-G $(p)) \
+	  -Weverything -Werror -q
 
 # ----------------------------------------------------------------------------
 # Structural elaboration
 # ----------------------------------------------------------------------------
 elab: $(addprefix elab-,$(BUILDS))
 
-elab-%:
-	$(call elab_run,$(RTL_F),hds_top,$(PARAMS_$*))
+$(addprefix elab-,$(BUILDS)): elab-%:
+	mkdir -p $(BUILD_DIR)
+	$(call elab_run,$(RTL_F_$*),hds_top,$(PARAMS_$*),$(BUILD_DIR)/elab-$*.log)
 
 # ----------------------------------------------------------------------------
 # Simulation
@@ -61,10 +64,11 @@ OUT ?= $(BUILD_DIR)/run/$(BENCH)-$(BUILD)-$(TEST)-$(SEED)
 sim:
 	mkdir -p $(OUT)
 ifeq ($(BENCH),top)
-	$(call sim_run,$(RTL_F) $(SVA_F) $(TB_F),$(MODEL_C),hds_tb,$(SEED),$(PARAMS_$(BUILD)),\
+	$(call sim_run,$(RTL_F_$(BUILD)) $(SVA_F_$(BUILD)) $(TB_F),$(MODEL_C),hds_tb,$(SEED),\
+	  $(PARAMS_$(BUILD)),\
 	  +HDS_TEST=$(TEST) +HDS_OUT=$(OUT) $(PLUSARGS))
 else
-	$(call sim_run,$(RTL_F) $(SVA_F) $(word 1,$(UNIT_$(BENCH))),$(MODEL_C),\
+	$(call sim_run,$(RTL_F_default) $(SVA_F_default) $(word 1,$(UNIT_$(BENCH))),$(MODEL_C),\
 	  $(word 2,$(UNIT_$(BENCH))),$(SEED),,+HDS_TEST=$(TEST) +HDS_OUT=$(OUT) $(PLUSARGS))
 endif
 

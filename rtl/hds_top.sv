@@ -39,10 +39,10 @@ module hds_top
   output logic                     out_valid,
   output logic [PhaseWidth-1:0]    out_phase1,
   output logic [PhaseWidth-1:0]    out_phase2,
-  output logic [CartWidth-1:0]     out_i1,
-  output logic [CartWidth-1:0]     out_q1,
-  output logic [CartWidth-1:0]     out_i2,
-  output logic [CartWidth-1:0]     out_q2,
+  output logic signed [CartWidth-1:0] out_i1,
+  output logic signed [CartWidth-1:0] out_q1,
+  output logic signed [CartWidth-1:0] out_i2,
+  output logic signed [CartWidth-1:0] out_q2,
 
   output logic                     irq
 );

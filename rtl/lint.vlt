@@ -3,3 +3,16 @@
 // ============================================================================
 
 `verilator_config
+
+// The bound checkers disable their properties on rst_n, which also drives the
+// asynchronous resets of the design, so Verilator sees one net used both ways.
+lint_off -rule SYNCASYNCNET -file "*rtl/hds_top.sv"
+
+// The angle tables are generated for every width the units may use, and each
+// unit reads only its own.
+lint_off -rule UNUSEDPARAM -file "*rtl/hds_cordic_pkg.sv"
+
+// The phase-only build has no calibration unit, so the feedback port and the
+// calibration settings have no reader there. The default build reads them all.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hds_top.sv" -match "*fb_axis_t*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hds_top.sv" -match "*regs_cal_*"

@@ -1,0 +1,6 @@
+rtl/sva/hds_in_checker.sv
+rtl/sva/hds_polar_checker.sv
+rtl/sva/hds_arg_checker.sv
+rtl/sva/hds_asin_checker.sv
+rtl/sva/hds_combine_checker.sv
+rtl/sva/hds_regs_checker.sv
