@@ -244,8 +244,7 @@ Stage    Content
 Accuracy
 ~~~~~~~~
 
-The arguments are designed to hold each branch angle well inside 0.1 LSB of a
-16-bit turn. Most of the error comes from truncating the 20-bit root. The
-end-to-end phase accuracy of the block is measured by the phase-accuracy tests
+Most of the angle error that this unit adds comes from truncating the 20-bit
+root. The end-to-end phase accuracy of the block is measured by the phase-accuracy tests
 of the top-level regression (``make test``).
 
