@@ -1,0 +1,390 @@
+// ============================================================================
+// hds_regs_checker.sv : assertions bound to hds_regs
+// ============================================================================
+
+module hds_regs_checker
+  import hds_pkg::*;
+  import hds_regs_pkg::*;
+#(
+    parameter bit          CAL     = 1'b1,
+    parameter int unsigned LATENCY = 119
+) (
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     psel,
+    input logic                                     penable,
+    input logic                                     pwrite,
+    input logic                  [ApbAddrWidth-1:0] paddr,
+    input logic                  [ApbDataWidth-1:0] pwdata,
+    input logic                  [             3:0] pstrb,
+    input logic                                     pready,
+    input logic                                     pslverr,
+    input logic                                     frame_strobe,
+    input logic                                     regs_in_enable,
+    input logic                                     regs_in_gain_ptr,
+    input logic                                     regs_in_branch_ptr,
+    input hds_gain_bank_t        [             1:0] regs_path_gain_bank,
+    input hds_branch_bank_t      [             1:0] regs_path_branch_bank,
+    // Read only in builds with calibration
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hds_cal_update_t                          cal_regs_update,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                     cal_regs_update_valid,
+    input logic                                     regs_cal_update_ready,
+    input hds_cal_config_t                          regs_cal_config,
+    input logic                                     irq,
+    input hds_regs_reg_e                            reg_sel,
+    input hds_regs_status_t                         status_q,
+    input hds_regs_status_t                         int_enable_q,
+    input hds_regs_bank_status_t                    bank_status,
+    input hds_regs_bank_write_t                     bank_write,
+    input logic                                     arm,
+    input logic                                     disarm,
+    input logic                                     ctrl_write,
+    input logic                                     enable_q,
+    input logic                                     cal_enable_q,
+    input logic                                     cal_enable_d
+);
+
+  // --------------------------------------------------------------------------
+  // Helpers
+  // --------------------------------------------------------------------------
+  logic setup;
+  logic access;
+  logic done;
+  logic gain_target;
+  logic branch_target;
+  logic branch_amplitude_target;
+  logic calibrating;
+  logic enable_change;
+
+  assign setup = psel && !penable;
+  assign access = psel && penable;
+  assign done = access && pready;
+  assign gain_target = (reg_sel == RegGainShadow);
+  assign branch_amplitude_target = (reg_sel == RegA1Shadow) || (reg_sel == RegA2Shadow);
+  assign branch_target           = branch_amplitude_target ||
+                                   (reg_sel == RegOffset1Shadow) || (reg_sel == RegOffset2Shadow);
+  assign calibrating = cal_enable_d;
+  assign enable_change = (cal_enable_d != cal_enable_q);
+
+  // --------------------------------------------------------------------------
+  // APB protocol, master side
+  // --------------------------------------------------------------------------
+  a_apb_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n) setup |=> access);
+
+  a_apb_setup_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) setup |=> $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  ));
+
+  a_apb_wait_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) access && !pready |=> access && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  ));
+
+  // --------------------------------------------------------------------------
+  // APB protocol, slave side
+  // --------------------------------------------------------------------------
+  a_apb_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !pready && !pslverr);
+
+  a_apb_ready_only_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> access);
+
+  a_apb_error_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
+
+  a_apb_read_no_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      setup
+  ) && access && !pwrite |-> pready);
+
+  // The only wait is a write to the shadow of a closed bank
+  a_apb_wait_reason :
+  assert property (@(posedge clk) disable iff (!rst_n) access && !pready && $past(
+      rst_n
+  ) |-> pwrite &&
+      ((gain_target && bank_status.gain_closed) || (branch_target && bank_status.branch_closed)));
+
+  a_apb_open_no_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      setup && !(pwrite && (gain_target || branch_target)) |=> pready);
+
+  a_apb_unmapped_error :
+  assert property (@(posedge clk) disable iff (!rst_n) done && (reg_sel == RegNone) |-> pslverr);
+
+  a_apb_cal_owned_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done && pwrite && branch_target && cal_enable_q |-> pslverr);
+
+  // An erroring write changes nothing
+  a_apb_error_no_effect :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done && pslverr |-> bank_write.field == FieldNone && !arm && !disarm && !ctrl_write);
+
+  a_apb_error_no_control :
+  assert property (@(posedge clk) disable iff (!rst_n) done && pwrite && pslverr |=> $stable(
+      enable_q
+  ) && $stable(
+      cal_enable_q
+  ) && $stable(
+      int_enable_q
+  ));
+
+  // --------------------------------------------------------------------------
+  // Banks: the active copy is never written
+  // --------------------------------------------------------------------------
+  hds_gain_bank_t   gain_inactive;
+  hds_branch_bank_t branch_inactive;
+
+  assign gain_inactive   = regs_path_gain_bank[!regs_in_gain_ptr];
+  assign branch_inactive = regs_path_branch_bank[!regs_in_branch_ptr];
+
+  for (genvar copy = 0; copy < 2; copy++) begin : g_copy
+    a_gain_active_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) (regs_in_gain_ptr == copy) |=> $stable(
+        regs_path_gain_bank[copy]
+    ));
+
+    a_branch_active_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) (regs_in_branch_ptr == copy) |=> $stable(
+        regs_path_branch_bank[copy]
+    ));
+  end
+
+  a_pointer_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bank_status.gain_ptr == regs_in_gain_ptr && bank_status.branch_ptr == regs_in_branch_ptr);
+
+  // --------------------------------------------------------------------------
+  // Banks: a closed copy is never written before the last slot has left
+  // --------------------------------------------------------------------------
+  a_gain_old_copy_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      regs_in_gain_ptr
+  ) |=> ($stable(
+      gain_inactive
+  ) && $stable(
+      regs_in_gain_ptr
+  )) [* LATENCY]);
+
+  a_branch_old_copy_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      regs_in_branch_ptr
+  ) |=> ($stable(
+      branch_inactive
+  ) && $stable(
+      regs_in_branch_ptr
+  )) [* LATENCY]);
+
+  a_gain_write_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bank_write.field == FieldGain |-> !bank_status.gain_closed);
+
+  a_branch_write_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (bank_write.field inside {FieldA1, FieldA2, FieldOffset1, FieldOffset2})
+      |-> !bank_status.branch_closed && !cal_enable_q);
+
+  a_amplitude_write_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (bank_write.field inside {FieldA1, FieldA2}) |-> bank_write.value != '0);
+
+  if (CAL) begin : g_cal
+    a_update_ready_open :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        regs_cal_update_ready |-> cal_enable_q && !bank_status.branch_closed
+                                  && !bank_status.cal_pending);
+
+    a_update_nonzero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cal_regs_update_valid && regs_cal_update_ready
+        |-> cal_regs_update.a1 != '0 && cal_regs_update.a2 != '0);
+
+    a_update_lands :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cal_regs_update_valid && regs_cal_update_ready && !enable_change
+        |=> branch_inactive.a1 == $past(
+        cal_regs_update.a1
+    ) && branch_inactive.a2 == $past(
+        cal_regs_update.a2
+    ) && branch_inactive.offset1 == $past(
+        cal_regs_update.offset1
+    ) && branch_inactive.offset2 == $past(
+        cal_regs_update.offset2
+    ) && bank_status.cal_pending && bank_status.preparing);
+
+    a_cal_config_enable :
+    assert property (@(posedge clk) regs_cal_config.enable == cal_enable_q);
+
+    a_cal_config_written :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && !$stable(
+        {regs_cal_config.delay, regs_cal_config.step,
+                                  regs_cal_config.min_quality, regs_cal_config.nominal}
+    ) |-> $past(
+        done && pwrite && !pslverr && (reg_sel inside {RegCalCfg, RegCalQmin, RegCalNom})
+    ));
+  end else begin : g_no_cal
+    a_cal_config_build :
+    assert property (@(posedge clk) regs_cal_config == '0 && !regs_cal_update_ready);
+
+    a_cal_enable_zero :
+    assert property (@(posedge clk) !cal_enable_q);
+  end
+
+  a_prepare_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(bank_status.preparing && bank_status.branch_closed));
+
+  a_ready_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bank_status.branch_ready == (!bank_status.branch_closed && !bank_status.preparing));
+
+  a_amplitudes_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_path_branch_bank[0].a1 != '0 && regs_path_branch_bank[0].a2 != '0 &&
+      regs_path_branch_bank[1].a1 != '0 && regs_path_branch_bank[1].a2 != '0);
+
+  // --------------------------------------------------------------------------
+  // Swaps only on the allowed events. A swap decided at edge s changes the
+  // pointer at s + 1, which $changed sees at s + 2.
+  // --------------------------------------------------------------------------
+  logic armed_seen;
+
+  assign armed_seen = arm || (bank_status.armed && !disarm);
+
+  a_gain_swap_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n, 2
+  ) && $changed(
+      regs_in_gain_ptr
+  ) |-> $past(
+      frame_strobe && armed_seen && !bank_status.gain_closed, 2
+  ));
+
+  a_branch_swap_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n, 2
+  ) && $changed(
+      regs_in_branch_ptr
+  ) |-> $past(
+      (frame_strobe && armed_seen && !calibrating && !bank_status.gain_closed
+       && bank_status.branch_ready && !enable_change)
+      || (bank_status.cal_pending && cal_enable_q && !enable_change),
+      2
+  ));
+
+  // Without calibration both banks swap together
+  a_swap_together :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n, 2
+  ) && $past(
+      !calibrating, 2
+  ) && $changed(
+      regs_in_branch_ptr
+  ) |-> $changed(
+      regs_in_gain_ptr
+  ));
+
+  // The armed state falls only for a gain swap or a disarm
+  a_armed_fall :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bank_status.armed ##1 !bank_status.armed ##0 !$past(
+      disarm
+  ) |=> $changed(
+      regs_in_gain_ptr
+  ));
+
+  // An armed strobe with calibration on and the gain bank open always swaps
+  a_armed_strobe_swaps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_strobe && bank_status.armed && !disarm && cal_enable_q && !enable_change
+      && !bank_status.gain_closed |=> ##1 $changed(
+      regs_in_gain_ptr
+  ));
+
+  a_swap_done_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $changed(
+      regs_in_gain_ptr
+  ) |-> status_q.swap_done);
+
+  a_missed_no_swap :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $rose(
+      status_q.missed
+  ) |-> bank_status.armed ##1 !$changed(
+      regs_in_gain_ptr
+  ));
+
+  // --------------------------------------------------------------------------
+  // Interrupt and outputs
+  // --------------------------------------------------------------------------
+  a_irq_rule :
+  assert property (@(posedge clk) irq == |(status_q & int_enable_q));
+
+  a_irq_reset :
+  assert property (@(posedge clk) !rst_n |-> !irq);
+
+  a_enable_output :
+  assert property (@(posedge clk) regs_in_enable == enable_q);
+
+
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  c_held_write :
+  cover property (@(posedge clk) disable iff (!rst_n) access && !pready ##1 done);
+
+  c_strobe_swap :
+  cover property (@(posedge clk) disable iff (!rst_n) $changed(regs_in_gain_ptr));
+
+  c_commit_swap :
+  cover property (@(posedge clk) disable iff (!rst_n) $changed(
+      regs_in_branch_ptr
+  ) && !$changed(
+      regs_in_gain_ptr
+  ));
+
+  c_strobe_with_commit :
+  cover property (@(posedge clk) disable iff (!rst_n) $changed(
+      regs_in_branch_ptr
+  ) && $changed(
+      regs_in_gain_ptr
+  ) && cal_enable_q);
+
+  c_missed :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(status_q.missed));
+
+  c_update_taken :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cal_regs_update_valid && regs_cal_update_ready);
+
+  c_update_discarded :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cal_regs_update_valid && regs_cal_update_ready && enable_change);
+
+endmodule
+
+bind hds_regs hds_regs_checker #(
+    .CAL    (CAL),
+    .LATENCY(LATENCY)
+) u_checker (.*);
