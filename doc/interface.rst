@@ -113,10 +113,12 @@ and ``rst_n`` is high. It does not depend on ``s_axis_tvalid``.
 Latency
 -------
 
-A beat accepted on rising edge n is presented on the outputs at rising edge
-n + L, where L is the build's latency in the table of the builds section.
-``out_valid`` is high at edge n + L exactly when a beat was accepted at edge n.
-Both branches and ``out_valid`` always leave together.
+L is the number of register stages from the input pins to the output pins,
+given in the table of the builds section. A beat accepted at rising edge n is
+loaded into the output register at edge n + L - 1, so a receiver that samples
+the outputs at edge n + L sees it there, just as the block sampled the beat at
+edge n. ``out_valid`` is sampled high at edge n + L exactly when a beat was
+accepted at edge n. Both branches and ``out_valid`` always leave together.
 
 Outputs in idle slots
 ---------------------
