@@ -8,8 +8,7 @@
 // asynchronous resets of the design, so Verilator sees one net used both ways.
 lint_off -rule SYNCASYNCNET -file "*rtl/hds_top.sv"
 
-// The angle tables are generated for every width the units may use, and each
-// unit reads only its own.
+// The phase-only build has no rotators and reads only one of the angle tables.
 lint_off -rule UNUSEDPARAM -file "*rtl/hds_cordic_pkg.sv"
 
 // The phase-only build has no calibration unit, so the feedback port and the

@@ -6,7 +6,7 @@
 
 import math
 
-FRACTIONS = (18, 20, 22, 24, 26, 28, 32)
+FRACTIONS = (20, 22)
 ENTRIES = 32
 
 
@@ -23,6 +23,9 @@ def main() -> None:
         "",
         "// Written by rtl/gen/cordic_tables.py. Do not edit by hand.",
         "// AtanTurnsF[i] is atan(2^-i) / (2 pi) rounded to nearest with F fraction bits.",
+        "",
+        "// The phase-only build has no rotators, so it reads only one of the tables.",
+        "`pragma diagnostic ignore=\"-Wunused-package-parameter\"",
         "",
         "package hds_cordic_pkg;",
         "",
