@@ -33,15 +33,20 @@ def read_list(path, with_reason):
     return entries
 
 
-def run_one(words, build_dir):
+def run_one(words, build_dir, prebuilt):
     bench, build, test, seed = words[:4]
     check = words[4] if len(words) == 5 else None
     name = f"{bench}-{build}-{test}-{seed}"
     out = os.path.abspath(os.path.join(build_dir, "run", name))
     os.makedirs(out, exist_ok=True)
     start = time.time()
+    if bench == "vtop" and not prebuilt.get(build, False):
+        return name, False, 0.0, out
     command = ["make", "-s", "sim", f"BENCH={bench}", f"BUILD={build}", f"TEST={test}",
-               f"SEED={seed}", f"OUT={out}", f"BUILD_DIR={build_dir}"]
+               f"SEED={seed}", f"OUT={out}", f"BUILD_DIR={os.path.abspath(build_dir)}"]
+    # Tests named random_init start the design from a random two-state value
+    if test.startswith("random_init"):
+        command.append("RANDOM_STATE=1")
     with open(os.path.join(out, "sim.log"), "w", encoding="utf-8") as log:
         result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, check=False)
     ok = result.returncode == 0 and passed_in_log(os.path.join(out, "sim.log"))
@@ -73,9 +78,19 @@ def main():
     if not tests:
         sys.exit("no tests in the list")
 
+    # Benches that the simulator does not compile on each run are built once first
+    prebuilt = {}
+    for build in sorted({words[1] for words in tests if words[0] == "vtop"}):
+        os.makedirs(args.build_dir, exist_ok=True)
+        result = subprocess.run(["make", "-s", "verilate", f"BUILD={build}",
+                                 f"BUILD_DIR={args.build_dir}"], check=False)
+        prebuilt[build] = result.returncode == 0
+        if not prebuilt[build]:
+            print(f"build of the Verilator bench failed for {build}")
+
     passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, words, args.build_dir) for words in tests]
+        futures = [pool.submit(run_one, words, args.build_dir, prebuilt) for words in tests]
         for future, words in zip(futures, tests):
             name, ok, seconds, out = future.result()
             key = tuple(words[:4])
