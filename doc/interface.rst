@@ -76,7 +76,9 @@ out_q2             out    14     Branch 2 quadrature, signed
 irq                out    1      Interrupt, active high level
 =================  =====  =====  ===================================================
 
-Every output is driven from a register.
+Every output is driven from a register except ``fb_axis_tready``, which
+follows ``rst_n`` in builds with calibration so that the feedback port accepts
+from the first cycle after reset.
 
 Builds
 ======

@@ -1,0 +1,458 @@
+// ============================================================================
+// hds_cal_solver.sv : sequential least-squares solver for the branch gains
+// ============================================================================
+
+module hds_cal_solver
+  import hds_pkg::*;
+  import hds_cal_pkg::*;
+(
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               cal_solver_start,
+    input  logic                               cal_solver_abort,
+    input  hds_cal_sums_t                      corr_solver_sums,
+    input  logic             [           15:0] cal_solver_min_quality,
+    input  logic             [   AmpWidth-1:0] cal_solver_nominal,
+    output logic                               solver_cal_busy,
+    output logic                               solver_cal_outcome_valid,
+    output hds_cal_outcome_t                   solver_cal_outcome,
+    // Update unit
+    output logic                               solver_update_start,
+    output logic             [TargetWidth-1:0] solver_update_target1,
+    output logic             [TargetWidth-1:0] solver_update_target2,
+    output logic             [ PhaseWidth-1:0] solver_update_angle1,
+    output logic             [ PhaseWidth-1:0] solver_update_angle2,
+    input  logic                               update_solver_done
+);
+
+  // ==========================================================================
+  // Sequencer
+  // ==========================================================================
+  // Fields of the micro-operation that run after the fetch
+  typedef struct packed {
+    op_e        op;
+    register_t  dst;
+    immediate_t imm;
+    fraction_t  fraction;
+    mode_e      mode;
+  } executed_t;
+
+  // Every micro-operation takes a fetch cycle, which reads the program word
+  // and both operands into registers, and then runs from those registers.
+  typedef enum logic [1:0] {
+    SolverIdle,
+    SolverFetch,
+    SolverExecute
+  } solver_state_e;
+
+  solver_state_e                   state_q;
+  pc_t                             pc_q;
+  logic          [OpStepWidth-1:0] step_q;
+  micro_op_t                       fetched;
+  executed_t                       word;
+  logic                            op_done;
+  logic                            jump;
+  logic                            fail_q;
+  logic                            idle;
+  logic                            fetching;
+  logic                            running;
+  logic                            ending;
+
+  assign idle     = (state_q == SolverIdle);
+  assign fetching = (state_q == SolverFetch);
+  assign running  = (state_q == SolverExecute);
+  assign fetched  = program_word(pc_q);
+  assign ending   = running && (word.op == OpFinish || word.op == OpRefuse);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= SolverIdle;
+      pc_q    <= '0;
+      step_q  <= '0;
+    end else if (cal_solver_abort) begin
+      state_q <= SolverIdle;
+      pc_q    <= '0;
+      step_q  <= '0;
+    end else begin
+      case (state_q)
+        SolverIdle: begin
+          if (cal_solver_start) begin
+            state_q <= SolverFetch;
+            pc_q    <= '0;
+          end
+        end
+        SolverFetch: begin
+          state_q <= SolverExecute;
+          step_q  <= '0;
+        end
+        SolverExecute: begin
+          if (ending) begin
+            state_q <= SolverIdle;
+            pc_q    <= '0;
+          end else if (op_done) begin
+            state_q <= SolverFetch;
+            pc_q    <= jump ? pc_t'(word.imm) : pc_q + 1'b1;
+          end else if (step_q != '1) begin
+            step_q <= step_q + 1'b1;
+          end
+        end
+        default: begin
+          state_q <= SolverIdle;
+        end
+      endcase
+    end
+  end
+
+  assign solver_cal_busy = !idle;
+
+  // ==========================================================================
+  // Operands
+  // ==========================================================================
+  localparam int unsigned SourceSlots = 2 ** SourceWidth;
+
+  word_t                   registers_q    [RegisterCount];
+  word_t                   sources        [  SourceSlots];
+  word_t                   operand_a;
+  word_t                   operand_b;
+  logic  [VectorWidth-1:0] operand_a_next;
+
+  // Every source in one table, so an operand is a single read by index
+  always_comb begin
+    for (int unsigned index = 0; index < SourceSlots; index++) begin
+      sources[index] = '0;
+    end
+    for (int unsigned index = 0; index < RegisterCount; index++) begin
+      sources[index] = registers_q[index];
+    end
+    sources[SourceSum+0] = $unsigned(WordWidth'($signed(corr_solver_sums.r11)));
+    sources[SourceSum+1] = $unsigned(WordWidth'($signed(corr_solver_sums.r22)));
+    sources[SourceSum+2] = $unsigned(WordWidth'($signed(corr_solver_sums.r12_re)));
+    sources[SourceSum+3] = $unsigned(WordWidth'($signed(corr_solver_sums.r12_im)));
+    sources[SourceSum+4] = $unsigned(WordWidth'($signed(corr_solver_sums.p1_re)));
+    sources[SourceSum+5] = $unsigned(WordWidth'($signed(corr_solver_sums.p1_im)));
+    sources[SourceSum+6] = $unsigned(WordWidth'($signed(corr_solver_sums.p2_re)));
+    sources[SourceSum+7] = $unsigned(WordWidth'($signed(corr_solver_sums.p2_im)));
+    sources[SourceSum+8] = $unsigned(WordWidth'($signed(corr_solver_sums.eyy)));
+    sources[SourceMinQuality] = WordWidth'(cal_solver_min_quality);
+    sources[SourceNominal]    = WordWidth'(cal_solver_nominal);
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetching) begin
+      word <= '{
+          op: fetched.op,
+          dst: fetched.dst,
+          imm: fetched.imm,
+          fraction: fetched.fraction,
+          mode: fetched.mode
+      };
+      operand_a <= sources[fetched.a];
+      operand_b <= sources[fetched.b];
+      operand_a_next <= registers_q[fetched.a[RegisterIndexWidth-1:0]+1'b1][VectorWidth-1:0];
+    end
+  end
+
+  // ==========================================================================
+  // Span, shift amount and exponent
+  // ==========================================================================
+  // The span is the number of bits below the sign that a group of values
+  // needs, found by OR-ing each value with its sign removed.
+  word_t                     span_q;
+  logic      [SpanWidth-1:0] span_bits;
+  amount_t                   shift_q;
+  amount_t                   scale_amount;
+  amount_t                   clamped_amount;
+  amount_t                   exponent_amount;
+  exponent_t                 exponent_q;
+  exponent_t                 exponent_relative;
+
+  always_comb begin
+    span_bits = '0;
+    for (int unsigned bit_index = 0; bit_index < WordWidth; bit_index++) begin
+      if (span_q[bit_index]) begin
+        span_bits = SpanWidth'(bit_index + 1);
+      end
+    end
+  end
+
+  assign scale_amount = amount_t'(span_bits) - amount_t'(word.imm);
+  assign clamped_amount = (scale_amount < 0) ? amount_t'(0) : scale_amount;
+  assign exponent_relative = exponent_t'(word.imm) - exponent_q;
+
+  // Left shifts from the exponent stop at 32, which keeps every quality
+  // comparison exact because the operands lie below 2^19
+  always_comb begin
+    if (exponent_relative < -exponent_t'(32)) begin
+      exponent_amount = -amount_t'(32);
+    end else if (exponent_relative > exponent_t'(63)) begin
+      exponent_amount = amount_t'(63);
+    end else begin
+      exponent_amount = amount_t'(exponent_relative);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (running && word.op == OpSpan) begin
+      span_q <= (word.imm[0] ? '0 : span_q) | (operand_a ^ {WordWidth{operand_a[WordWidth-1]}});
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (running && word.op == OpScale) begin
+      if (word.mode == ModeClampExponentAdd) begin
+        shift_q <= clamped_amount;
+      end else begin
+        shift_q <= scale_amount;
+      end
+    end else if (running && word.op == OpSetShift) begin
+      if (word.mode == ModeFromExponent) begin
+        shift_q <= exponent_amount;
+      end else begin
+        shift_q <= amount_t'(word.imm);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cal_solver_start && idle) begin
+      exponent_q <= -exponent_t'(1);
+    end else if (running && word.op == OpScale && word.mode == ModeClampExponentAdd) begin
+      exponent_q <= exponent_q + exponent_t'(clamped_amount);
+    end else if (running && word.op == OpScale && word.mode == ModeExponentAdd) begin
+      exponent_q <= exponent_q + exponent_t'(scale_amount);
+    end else if (running && word.op == OpScale && word.mode == ModeExponentSubtract) begin
+      exponent_q <= exponent_q - exponent_t'(scale_amount);
+    end
+  end
+
+  word_t shifted;
+
+  assign shifted = (shift_q < 0) ? (operand_a << (-shift_q)) : $unsigned(
+      $signed(operand_a) >>> shift_q
+  );
+
+  // ==========================================================================
+  // Multiplier, partial products then the final add
+  // ==========================================================================
+  localparam int unsigned MultiplierLow = MantissaWidth / 2;
+  localparam int unsigned PartialLowWidth = MantissaWidth + MultiplierLow + 1;
+  localparam int unsigned PartialHighWidth = MantissaWidth + MultiplierLow;
+
+  logic signed [              MantissaWidth-1:0] multiplicand;
+  logic signed [              MantissaWidth-1:0] multiplier;
+  logic signed [  MantissaWidth+MultiplierLow:0] partial_low_q;
+  logic signed [MantissaWidth+MultiplierLow-1:0] partial_high_q;
+  logic signed [               ProductWidth-1:0] product;
+
+  assign multiplicand = $signed(operand_a[MantissaWidth-1:0]);
+  assign multiplier   = $signed(operand_b[MantissaWidth-1:0]);
+
+  always_ff @(posedge clk) begin
+    if (running && word.op == OpMultiply && step_q == '0) begin
+      partial_low_q <= PartialLowWidth'(multiplicand) * PartialLowWidth'($signed(
+          {1'b0, multiplier[MultiplierLow-1:0]}
+      ));
+      partial_high_q <= PartialHighWidth'(multiplicand) * PartialHighWidth'($signed(
+          multiplier[MantissaWidth-1:MultiplierLow]
+      ));
+    end
+  end
+
+  assign product = (ProductWidth'(partial_high_q) <<< MultiplierLow) + ProductWidth'(partial_low_q);
+
+  // ==========================================================================
+  // Adder, one 18-bit limb a cycle with a registered carry
+  // ==========================================================================
+  logic                   subtract;
+  limbs_t                 limbs_a;
+  limbs_t                 limbs_b;
+  logic   [LimbWidth-1:0] limb_a;
+  logic   [LimbWidth-1:0] limb_b;
+  logic                   limb_carry_in;
+  logic                   carry_q;
+  logic   [  LimbWidth:0] limb_sum;
+  logic                   adding;
+
+  assign adding = running && (word.op == OpAdd || word.op == OpSubtract);
+  assign subtract = (word.op == OpSubtract);
+  assign limbs_a = limbs_t'({LimbWidth'(0), operand_a});
+  assign limbs_b = limbs_t'({LimbWidth'(0), operand_b});
+  assign limb_a = limbs_a[step_q];
+  assign limb_b = subtract ? ~limbs_b[step_q] : limbs_b[step_q];
+  assign limb_carry_in = (step_q == '0) ? subtract : carry_q;
+  assign limb_sum = {1'b0, limb_a} + {1'b0, limb_b} + {{LimbWidth{1'b0}}, limb_carry_in};
+
+  always_ff @(posedge clk) begin
+    if (adding) begin
+      carry_q <= limb_sum[LimbWidth];
+    end
+  end
+
+  // ==========================================================================
+  // Divider and CORDIC
+  // ==========================================================================
+  logic                    divider_start;
+  logic                    divider_done;
+  word_t                   divider_quotient;
+  logic                    cordic_start;
+  logic                    cordic_done;
+  logic  [VectorWidth-1:0] cordic_magnitude;
+  logic  [ PhaseWidth-1:0] cordic_angle;
+
+  assign divider_start = running && word.op == OpDivide && step_q == '0;
+  assign cordic_start  = running && word.op == OpCordic && step_q == '0;
+
+  hds_cal_divider u_divider (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .solver_divider_start   (divider_start),
+      .solver_divider_dividend(operand_a),
+      .solver_divider_divisor (operand_b[DenominatorWidth-1:0]),
+      .solver_divider_bits    (word.imm[4:0]),
+      .solver_divider_fraction(word.fraction),
+      .divider_solver_done    (divider_done),
+      .divider_solver_quotient(divider_quotient)
+  );
+
+  hds_cal_cordic u_cordic (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .solver_cordic_start    (cordic_start),
+      .solver_cordic_x        ($signed(operand_a[VectorWidth-1:0])),
+      .solver_cordic_y        ($signed(operand_a_next)),
+      .cordic_solver_done     (cordic_done),
+      .cordic_solver_magnitude(cordic_magnitude),
+      .cordic_solver_angle    (cordic_angle)
+  );
+
+  // ==========================================================================
+  // Register file write
+  // ==========================================================================
+  logic                  write_enable;
+  logic  [LimbCount-1:0] write_limbs;
+  word_t                 write_data;
+
+  always_comb begin
+    write_enable = 1'b0;
+    write_limbs  = '1;
+    write_data   = shifted;
+    op_done      = 1'b1;
+    jump         = 1'b0;
+    case (word.op)
+      OpShift: begin
+        write_enable = 1'b1;
+      end
+      OpMultiply: begin
+        write_enable = (step_q == OpStepWidth'(1'b1));
+        write_data   = $unsigned(WordWidth'(product));
+        op_done      = (step_q == OpStepWidth'(1'b1));
+      end
+      OpAdd, OpSubtract: begin
+        write_enable = 1'b1;
+        write_limbs  = LimbCount'(1'b1) << step_q;
+        write_data   = word_t'({LimbCount{limb_sum[LimbWidth-1:0]}});
+        op_done      = (step_q == OpStepWidth'(LimbCount - 1));
+      end
+      OpDivide: begin
+        write_enable = divider_done;
+        write_data   = divider_quotient;
+        op_done      = divider_done;
+      end
+      OpCordic: begin
+        write_enable = cordic_done;
+        write_data   = WordWidth'(cordic_magnitude);
+        op_done      = cordic_done;
+      end
+      OpUpdate: begin
+        op_done = (step_q != '0) && update_solver_done;
+      end
+      OpJumpNotPositive: begin
+        jump = operand_a[WordWidth-1] || (operand_a == '0);
+      end
+      OpJumpFail: begin
+        jump = fail_q;
+      end
+      OpJump: begin
+        jump = 1'b1;
+      end
+      OpSpan, OpScale, OpSetShift, OpFailNegative, OpQuality, OpFitZero, OpFinish, OpRefuse: begin
+        write_enable = 1'b0;
+      end
+      default: begin
+        write_enable = 1'b0;
+      end
+    endcase
+  end
+
+  for (genvar index = 0; index < RegisterCount; index++) begin : g_register
+    always_ff @(posedge clk) begin
+      for (int unsigned limb = 0; limb < LimbCount; limb++) begin
+        if (running && write_enable && write_limbs[limb] && word.dst == register_t'(index)) begin
+          registers_q[index][limb*LimbWidth+:LimbWidth] <= write_data[limb*LimbWidth+:LimbWidth];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Quality, angles and outcome
+  // ==========================================================================
+  logic [          15:0] quality_q;
+  logic [PhaseWidth-1:0] angle_q   [2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_q    <= 1'b0;
+      quality_q <= '0;
+    end else if (cal_solver_start && idle) begin
+      fail_q    <= 1'b0;
+      quality_q <= '0;
+    end else if (running && word.op == OpFailNegative && operand_a[WordWidth-1]) begin
+      fail_q <= 1'b1;
+    end else if (running && word.op == OpFitZero) begin
+      fail_q    <= 1'b1;
+      quality_q <= '0;
+    end else if (running && word.op == OpQuality) begin
+      if (operand_a[WordWidth-1]) begin
+        quality_q <= '0;
+      end else if (|operand_a[WordWidth-2:16]) begin
+        quality_q <= '1;
+      end else begin
+        quality_q <= operand_a[15:0];
+      end
+    end
+  end
+
+  for (genvar gain = 0; gain < 2; gain++) begin : g_angle
+    always_ff @(posedge clk) begin
+      if (running && word.op == OpCordic && cordic_done && word.imm[0] == gain[0]) begin
+        angle_q[gain] <= cordic_angle;
+      end
+    end
+  end
+
+  assign solver_update_start = running && word.op == OpUpdate && step_q == '0;
+  assign solver_update_target1 = operand_a[TargetWidth-1:0];
+  assign solver_update_target2 = operand_b[TargetWidth-1:0];
+  assign solver_update_angle1 = angle_q[0];
+  assign solver_update_angle2 = angle_q[1];
+
+  assign solver_cal_outcome_valid = ending && !cal_solver_abort;
+
+  always_comb begin
+    solver_cal_outcome.accepted    = (word.op == OpFinish) && !fail_q;
+    solver_cal_outcome.report      = (word.op == OpFinish);
+    solver_cal_outcome.reason      = RefuseNone;
+    solver_cal_outcome.quality     = quality_q;
+    solver_cal_outcome.gain1_mag   = registers_q[R11][15:0];
+    solver_cal_outcome.gain2_mag   = registers_q[R22][15:0];
+    solver_cal_outcome.gain1_angle = angle_q[0];
+    solver_cal_outcome.gain2_angle = angle_q[1];
+    if (word.op == OpRefuse) begin
+      solver_cal_outcome.reason = hds_refuse_e'(word.imm[1:0]);
+    end else if (fail_q) begin
+      solver_cal_outcome.reason = RefuseQuality;
+    end
+  end
+
+endmodule
