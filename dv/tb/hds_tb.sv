@@ -1,0 +1,163 @@
+// ============================================================================
+// hds_tb.sv : top-level testbench of Honeydew-SCS
+// ============================================================================
+
+module hds_tb #(
+  parameter bit CARTESIAN = 1'b1,
+  parameter bit CAL       = 1'b1
+);
+  timeunit 1ns;
+  timeprecision 1ps;
+
+  import hds_env_pkg::*;
+
+  logic clk;
+
+  // --------------------------------------------------------------------------
+  // Interfaces and the design
+  // --------------------------------------------------------------------------
+  hds_sys_if    sys_if (.clk(clk));
+  hds_stream_if sample_if (.clk(clk));
+  hds_stream_if feedback_if (.clk(clk));
+  hds_strobe_if strobe_if (.clk(clk));
+  hds_apb_if    apb_if (.clk(clk));
+  hds_out_if    out_if (.clk(clk));
+
+  hds_top #(
+    .CARTESIAN(CARTESIAN),
+    .CAL      (CAL)
+  ) u_dut (
+    .clk           (clk),
+    .rst_n         (sys_if.rst_n),
+    .s_axis_tdata  (sample_if.tdata),
+    .s_axis_tvalid (sample_if.tvalid),
+    .s_axis_tready (sample_if.tready),
+    .fb_axis_tdata (feedback_if.tdata),
+    .fb_axis_tvalid(feedback_if.tvalid),
+    .fb_axis_tready(feedback_if.tready),
+    .frame_strobe  (strobe_if.frame_strobe),
+    .psel          (apb_if.psel),
+    .penable       (apb_if.penable),
+    .pwrite        (apb_if.pwrite),
+    .paddr         (apb_if.paddr),
+    .pwdata        (apb_if.pwdata),
+    .pstrb         (apb_if.pstrb),
+    .pprot         (apb_if.pprot),
+    .pready        (apb_if.pready),
+    .prdata        (apb_if.prdata),
+    .pslverr       (apb_if.pslverr),
+    .out_valid     (out_if.out_valid),
+    .out_phase1    (out_if.out_phase1),
+    .out_phase2    (out_if.out_phase2),
+    .out_i1        (out_if.out_i1),
+    .out_q1        (out_if.out_q1),
+    .out_i2        (out_if.out_i2),
+    .out_q2        (out_if.out_q2),
+    .irq           (out_if.irq)
+  );
+
+  // --------------------------------------------------------------------------
+  // Clock, 80 MHz
+  // --------------------------------------------------------------------------
+  initial begin
+    clk = 1'b0;
+    forever #(ClockPeriod / 2.0) clk = ~clk;
+  end
+
+  // --------------------------------------------------------------------------
+  // Result, printed once
+  // --------------------------------------------------------------------------
+  bit          result_printed;
+  int unsigned watchdog_limit = 400_000;
+
+  function automatic void print_result(bit pass);
+    if (result_printed) return;
+    result_printed = 1'b1;
+    $display("HDS_RESULT %s", pass ? "PASS" : "FAIL");
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Test
+  // --------------------------------------------------------------------------
+  initial begin : test_flow
+    string        test_name;
+    string        out_dir;
+    hds_config    cfg;
+    hds_env       env;
+    hds_base_test test;
+
+    // Reset falls at 1 ns, so that asynchronous resets see an edge before the first clock
+    sys_if.rst_n       = 1'b1;
+    sample_if.tvalid   = 1'b0;
+    sample_if.tdata    = '0;
+    feedback_if.tvalid = 1'b0;
+    feedback_if.tdata  = '0;
+    strobe_if.frame_strobe = 1'b0;
+    apb_if.psel        = 1'b0;
+    apb_if.penable     = 1'b0;
+    apb_if.pwrite      = 1'b0;
+    apb_if.paddr       = '0;
+    apb_if.pwdata      = '0;
+    apb_if.pstrb       = '0;
+    apb_if.pprot       = '0;
+
+    #1;
+    sys_if.rst_n = 1'b0;
+
+    if (!$value$plusargs("HDS_TEST=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("HDS_OUT=%s", out_dir)) out_dir = ".";
+    cfg           = new(CARTESIAN, CAL);
+    cfg.test_name = test_name;
+    cfg.out_dir   = out_dir;
+
+    cfg.verbose = $test$plusargs("HDS_VERBOSE");
+
+    // Diagnosis only: a run with another output delay than the specification's never passes
+    if ($value$plusargs("HDS_DIAG_OUTPUT_DELAY=%d", cfg.output_delay)) cfg.diagnostic = 1'b1;
+    $display("test %s, build %s (CARTESIAN %0d, CAL %0d, latency %0d)", test_name,
+             cfg.build_name(), CARTESIAN, CAL, cfg.latency);
+
+    test = hds_tests_pkg::create_test(test_name);
+    if (test == null) test = hds_cal_tests_pkg::create_test(test_name);
+    if (test == null) begin
+      print_result(1'b0);
+      $fatal(1, "unknown test %s", test_name);
+    end else if (!test.applies(cfg)) begin
+      print_result(1'b0);
+      $fatal(1, "test %s does not apply to the %s build", test_name, cfg.build_name());
+    end
+
+    env = new(cfg, sys_if, sample_if, feedback_if, strobe_if, apb_if, out_if);
+    test.attach(env);
+    watchdog_limit = test.watchdog_cycles();
+    env.start();
+    test.run();
+    env.finish();
+
+    $display("%0d checks, %0d errors", hds_log::checks, hds_log::errors);
+    if (hds_log::checks == 0) $error("the test checked nothing");
+    if (hds_log::errors == 0 && hds_log::checks > 0) begin
+      print_result(1'b1);
+      $finish;
+    end else begin
+      print_result(1'b0);
+      $fatal(1, "test %s failed", test_name);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Watchdog
+  // --------------------------------------------------------------------------
+  initial begin : watchdog
+    automatic int unsigned cycles = 0;
+    forever begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > watchdog_limit) begin
+        print_result(1'b0);
+        $fatal(1, "watchdog: no end after %0d cycles", watchdog_limit);
+      end
+    end
+  end
+
+endmodule
