@@ -1,0 +1,583 @@
+// ============================================================================
+// hds_cal_unit_tests.svh : directed tests of the calibration unit bench
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Helpers
+// ----------------------------------------------------------------------------
+task automatic enable_cal(int delay, int latency);
+  at_next_edge();
+  cal_delay     = delay;
+  plant_latency = latency;
+  cal_enable    = 1'b1;
+endtask
+
+task automatic disable_cal();
+  at_next_edge();
+  cal_enable = 1'b0;
+endtask
+
+// Software load of the active branch copy while calibration is disabled
+task automatic load_active(bank_fields_t fields);
+  at_next_edge();
+  bank_copy[0] = fields;
+  bank_copy[1] = fields;
+endtask
+
+function automatic int wrap16(int value);
+  value = value & 32'hFFFF;
+  return value >= 32768 ? value - 65536 : value;
+endfunction
+
+function automatic int abs_int(int value);
+  return value < 0 ? -value : value;
+endfunction
+
+// Edge at which the latest restart happened (block start)
+function automatic longint block_start();
+  return sums_model.block_start;
+endfunction
+
+function automatic void expect_reasons(longint energy, longint singular, longint quality,
+                                       longint accepted);
+  expect_true(reason_count[3] >= energy && reason_count[2] >= singular &&
+              reason_count[1] >= quality && reason_count[0] >= accepted,
+              $sformatf("outcomes: energy %0d/%0d, singular %0d/%0d, quality %0d/%0d, accepted %0d/%0d",
+                        reason_count[3], energy, reason_count[2], singular, reason_count[1],
+                        quality, reason_count[0], accepted));
+endfunction
+
+// ----------------------------------------------------------------------------
+// Block sums with full-amplitude references, gaps and idle slots
+// ----------------------------------------------------------------------------
+// A mode change is made with calibration disabled, so that every block holds
+// pairs of one kind
+task automatic change_modes(ref_mode_e references, fb_mode_e feedback, real gaps, real idles);
+  disable_cal();
+  ref_mode  = references;
+  fb_mode   = feedback;
+  gap_rate  = gaps;
+  idle_rate = idles;
+  wait_edges(3);
+endtask
+
+task automatic test_sums();
+  plant.set_path(0.95, 0.61);
+  change_modes(RefFull, FbPlant, 0.1, 0.05);
+  enable_cal(37, 37);
+  wait_outcomes(2, 14000);
+
+  // Largest sums: every reference and feedback component at its negative end
+  change_modes(RefCorner, FbCorner, 0.0, 0.0);
+  enable_cal(37, 37);
+  wait_outcomes(1, 7000);
+  expect_true(sums_model.last_sums[SumR11] == (64'sd1 <<< 39) &&
+              sums_model.last_sums[SumEyy] == (64'sd1 <<< 43) &&
+              sums_model.last_sums[SumP2Re] == (64'sd1 <<< 41),
+              "corner block did not reach the bounds of the sums");
+
+  change_modes(RefFull, FbRandom, 0.02, 0.0);
+  enable_cal(200, 200);
+  wait_outcomes(1, 7000);
+
+  change_modes(RefPhases, FbPlant, 0.0, 0.0);
+  enable_cal(200, 200);
+  wait_outcomes(2, 12000);
+  expect_reasons(0, 1, 1, 4);
+endtask
+
+// ----------------------------------------------------------------------------
+// Every refusal reason and its counter
+// ----------------------------------------------------------------------------
+task automatic test_refuse();
+  change_modes(RefPhases, FbZero, 0.0, 0.0);
+  enable_cal(3, 3);
+  wait_outcomes(1, 6000);
+  expect_true(reason_count[3] == 1, "silent feedback not refused for energy");
+
+  change_modes(RefZeroOne, FbPlant, 0.0, 0.0);
+  enable_cal(3, 3);
+  wait_outcomes(1, 6000);
+  expect_true(reason_count[3] == 2, "silent branch 1 not refused for energy");
+
+  constant_turns = 0.17;
+  change_modes(RefConstant, FbPlant, 0.0, 0.0);
+  enable_cal(3, 3);
+  wait_outcomes(1, 6000);
+  expect_true(reason_count[2] == 1, "constant envelope not refused as singular");
+
+  change_modes(RefPhases, FbRandom, 0.0, 0.0);
+  enable_cal(3, 3);
+  wait_outcomes(1, 6000);
+  expect_true(reason_count[1] == 1, "random feedback not refused for quality");
+
+  change_modes(RefPhases, FbPlant, 0.0, 0.0);
+  enable_cal(3, 3);
+  wait_outcomes(2, 10000);
+  expect_reasons(2, 1, 1, 2);
+  expect_true(outcomes == 6, $sformatf("%0d outcomes instead of 6", outcomes));
+endtask
+
+// ----------------------------------------------------------------------------
+// Quality threshold on one repeated block, and the singularity threshold
+// ----------------------------------------------------------------------------
+task automatic test_thresholds();
+  int     quality;
+  longint seen;
+  real    ratios[4] = '{0.5, 0.9, 1.15, 2.0};
+
+  // Identical blocks report identical quality, so the threshold is exact
+  plant.snr_db = 38.0;
+  make_period();
+  change_modes(RefPeriodic, FbPlant, 0.0, 0.0);
+  cal_quality = 0;
+  enable_cal(2, 2);
+  wait_outcomes(1, 6000);
+  quality = int'(last_outcome.quality);
+  expect_true(quality > 1000 && quality < 65535, $sformatf("quality %0d of the repeated block",
+                                                           quality));
+  for (int offset = -1; offset <= 2; offset++) begin
+    disable_cal();
+    cal_quality = quality + offset;
+    wait_edges(3);
+    seen = reason_count[1];
+    enable_cal(2, 2);
+    wait_outcomes(1, 6000);
+    expect_true((reason_count[1] > seen) == (offset > 0),
+                $sformatf("quality %0d with minimum %0d: refused %0d", quality, cal_quality,
+                          reason_count[1] - seen));
+  end
+
+  // Determinant near 2^-12 r11 r22; the model decides each block exactly
+  cal_quality    = 32'hFD71;
+  constant_turns = 0.31;
+  foreach (ratios[index]) begin
+    near_angle = $asin($sqrt(ratios[index] / 4096.0));
+    change_modes(RefNearSingular, FbPlant, 0.0, 0.0);
+    enable_cal(2, 2);
+    wait_outcomes(1, 6000);
+  end
+  expect_true(reason_count[2] >= 1 && reason_count[2] <= 3,
+              $sformatf("%0d of 4 near-singular blocks refused as singular", reason_count[2]));
+
+  // Silent branch 2 and references of a few LSB
+  change_modes(RefZeroTwo, FbPlant, 0.0, 0.0);
+  enable_cal(2, 2);
+  wait_outcomes(1, 6000);
+  expect_true(reason_count[3] == 1, "silent branch 2 not refused for energy");
+  plant.snr_db = 80.0;
+  change_modes(RefSmall, FbPlant, 0.0, 0.0);
+  enable_cal(2, 2);
+  wait_outcomes(1, 6000);
+endtask
+
+// ----------------------------------------------------------------------------
+// Damped update settling on fixed targets
+// ----------------------------------------------------------------------------
+task automatic test_update_settle(int step, int start_lsb);
+  int           target_a1;
+  int           target_a2;
+  int           target_o1;
+  int           target_o2;
+  int           difference;
+  int           limit_blocks;
+  int           settled;
+  longint       target1;
+  longint       target2;
+  bank_fields_t written;
+
+  plant.noise_on = 1'b0;
+  plant.set_mismatch(-0.7, -6.0);
+  plant.set_path(1.05, -0.41);
+  make_period();
+  ref_mode = RefPeriodic;
+
+  // One block with k = 0 reports the fixed targets
+  cal_step = 0;
+  enable_cal(2, 2);
+  wait_outcomes(1, 6000);
+  expect_true(cal_regs_event.accepted === 1'b1 || last_outcome.accepted != 0,
+              "first fixed block not accepted");
+  target1 = update_target(cal_nominal, int'(last_outcome.gain1_mag), int'(last_outcome.gain2_mag));
+  target2 = update_target(cal_nominal, int'(last_outcome.gain2_mag), int'(last_outcome.gain1_mag));
+  target_a1  = int'((target1 + 128) >>> 8);
+  target_a2  = int'((target2 + 128) >>> 8);
+  difference = wrap16(int'(last_outcome.gain2_angle) - int'(last_outcome.gain1_angle));
+  target_o1  = difference / 2;
+  target_o2  = target_o1 - difference;
+
+  // Start a few bank LSB away, below the 2^k LSB at which a truncated step stalls
+  disable_cal();
+  wait_edges(400);
+  load_active(bank_fields(target_a1 + start_lsb, target_a2 - start_lsb,
+                          target_o1 - start_lsb, target_o2 + start_lsb));
+  wait_edges(4);
+  cal_step = step;
+  enable_cal(2, 2);
+
+  limit_blocks = int'($ceil(real'(1 << step) * $ln(real'(start_lsb) * 2.0))) + 12;
+  settled = 0;
+  for (int block = 0; block < limit_blocks && settled < 3; block++) begin
+    wait_outcomes(1, 6000);
+    written = last_update;
+    if (abs_int(int'(written.a1) - target_a1) <= 1 && abs_int(int'(written.a2) - target_a2) <= 1 &&
+        abs_int(wrap16(int'(written.offset1) - target_o1)) <= 1 &&
+        abs_int(wrap16(int'(written.offset2) - target_o2)) <= 1) begin
+      settled++;
+    end else begin
+      settled = 0;
+    end
+  end
+  expect_true(settled >= 3,
+              $sformatf("k = %0d: update %h not within one LSB of %h %h %h %h after %0d blocks",
+                        step, written, 16'(target_a1), 16'(target_a2), 16'(target_o1),
+                        16'(target_o2), limit_blocks));
+  $display("hds_cal_tb: k = %0d settled to %h, targets %h %h %h %h", step, written,
+           16'(target_a1), 16'(target_a2), 16'(target_o1), 16'(target_o2));
+endtask
+
+// ----------------------------------------------------------------------------
+// Offsets that start at half a turn each move as a pair
+// ----------------------------------------------------------------------------
+task automatic test_offset_half_turn();
+  int previous_error;
+  int error;
+  int target;
+  int first_error;
+
+  plant.set_mismatch(0.0, 7.2);
+  plant.set_path(0.9, 0.27);
+  load_active(bank_fields(32'h4000, 32'h4000, 32'h8000, 32'h8000));
+  wait_edges(4);
+  cal_step = 1;
+  enable_cal(5, 5);
+
+  first_error    = 0;
+  previous_error = 0;
+  for (int block = 0; block < 4; block++) begin
+    wait_outcomes(1, 6000);
+    if (int'(last_outcome.accepted) != block + 1) begin
+      fail($sformatf("block %0d not accepted", block));
+      continue;
+    end
+    target = wrap16(int'(last_outcome.gain2_angle) - int'(last_outcome.gain1_angle));
+    if (block == 0) first_error = abs_int(target);
+    error = abs_int(wrap16(int'(last_update.offset1) - int'(last_update.offset2) - target));
+    $display("hds_cal_tb: block %0d offsets %h %h, difference error %0d LSB", block,
+             last_update.offset1, last_update.offset2, error);
+    expect_true(error <= first_error / 2 + 2,
+                $sformatf("offset difference error %0d LSB after block %0d (started at %0d)",
+                          error, block, first_error));
+    if (block > 0) begin
+      expect_true(error <= previous_error,
+                  $sformatf("offset difference error grew from %0d to %0d", previous_error, error));
+    end
+    expect_true(abs_int(wrap16(int'(last_update.offset1) + int'(last_update.offset2))) <= 1,
+                "common phase of the offsets moved");
+    previous_error = error;
+  end
+  expect_true(first_error > 1000, "plant phase difference not seen");
+endtask
+
+// ----------------------------------------------------------------------------
+// Both ends of the delay range, and one sample off
+// ----------------------------------------------------------------------------
+task automatic test_delay_ends();
+  gap_rate = 0.03;
+  enable_cal(0, 0);
+  wait_outcomes(2, 12000);
+  expect_reasons(0, 0, 0, 2);
+
+  at_next_edge();
+  cal_delay     = 255;
+  plant_latency = 255;
+  wait_outcomes(2, 12000);
+  expect_reasons(0, 0, 0, 4);
+
+  at_next_edge();
+  cal_delay = 254;
+  wait_outcomes(1, 7000);
+  expect_reasons(0, 0, 1, 4);
+
+  at_next_edge();
+  cal_delay     = 1;
+  plant_latency = 0;
+  wait_outcomes(1, 7000);
+  expect_reasons(0, 0, 2, 4);
+  expect_true(accepted_count == 4, "off-by-one delay accepted");
+endtask
+
+// ----------------------------------------------------------------------------
+// Delay 255 from the first cycle after a reset in mid-traffic
+// ----------------------------------------------------------------------------
+task automatic test_fill_d255();
+  enable_cal(255, 255);
+  wait_edges(3000);
+  reset_unit(2);
+  // Settings are unchanged across the reset, so the unit sees calibration
+  // enabled with d = 255 at the first edge after it
+  wait_outcomes(2, 12000);
+  expect_reasons(0, 0, 0, 2);
+  expect_true(sums_model.blocks_completed == 2, "blocks after reset");
+  expect_true(sums_model.early_beats >= 250,
+              $sformatf("only %0d beats arrived before the delay line was filled",
+                        sums_model.early_beats));
+endtask
+
+// ----------------------------------------------------------------------------
+// A re-enabled block holds only pairs taken after the enable
+// ----------------------------------------------------------------------------
+task automatic test_enable_clears();
+  longint restart_edge;
+  longint end_edge;
+
+  enable_cal(9, 9);
+  wait_edges(4000);
+  disable_cal();
+  wait_edges(50);
+  plant.set_mismatch(0.6, 17.0);
+  wait_edges(50);
+  enable_cal(9, 9);
+  wait_edges(3);
+  restart_edge = block_start();
+  wait_outcomes(1, 7000);
+  end_edge = last_end_edge;
+  expect_true(end_edge >= restart_edge + longint'(BlockPairs) + 9 + 8 - 1,
+              $sformatf("block ended at edge %0d, %0d edges after the enable", end_edge,
+                        end_edge - restart_edge));
+  expect_true(sums_model.blocks_completed == 1, "block before the disable completed");
+  expect_reasons(0, 0, 0, 1);
+endtask
+
+// ----------------------------------------------------------------------------
+// A block that ends while the update is still offered
+// ----------------------------------------------------------------------------
+task automatic test_overrun();
+  hold_ready = 1'b1;
+  enable_cal(4, 4);
+  wait_outcomes(1, 6000);
+  wait_block_ends(1, 6000);
+  wait_edges(3);
+  expect_true(overruns == 1, $sformatf("%0d overruns instead of 1", overruns));
+  expect_true(handshakes == 0, "update taken while ready was held low");
+  at_next_edge();
+  hold_ready = 1'b0;
+  wait_edges(200);
+  expect_true(handshakes == 1, "held update not taken");
+  wait_outcomes(1, 7000);
+  expect_reasons(0, 0, 0, 2);
+endtask
+
+// ----------------------------------------------------------------------------
+// Calibration disabled in mid-block, in mid-solve and with an update offered
+// ----------------------------------------------------------------------------
+task automatic test_disable_mid();
+  longint solve_time;
+  longint seen_outcomes;
+  longint seen_handshakes;
+  longint seen_commits;
+
+  // Mid-block
+  enable_cal(6, 6);
+  wait_edges(2500);
+  disable_cal();
+  wait_edges(300);
+  enable_cal(6, 6);
+  wait_outcomes(1, 7000);
+  solve_time = solve_cycles_max;
+  expect_true(solve_time > 4, "solve too short to disable in its middle");
+
+  // Mid-solve
+  wait_edges(200);
+  wait_block_ends(1, 6000);
+  wait_edges(solve_time / 2);
+  seen_outcomes   = outcomes;
+  seen_handshakes = handshakes;
+  disable_cal();
+  wait_edges(1200);
+  expect_true(outcomes == seen_outcomes, "outcome after a disable in mid-solve");
+  expect_true(handshakes == seen_handshakes, "update taken after a disable in mid-solve");
+  expect_true(abandoned >= 1, "no solve was abandoned");
+
+  // Offered update withdrawn
+  hold_ready = 1'b1;
+  enable_cal(6, 6);
+  wait_outcomes(1, 7000);
+  wait_edges(20);
+  seen_commits = commits;
+  disable_cal();
+  wait_edges(3);
+  expect_true(cal_regs_update_valid === 1'b0, "update still offered after the disable");
+  at_next_edge();
+  hold_ready = 1'b0;
+  wait_edges(100);
+  enable_cal(6, 6);
+  wait_edges(300);
+  expect_true(commits == seen_commits, "withdrawn update committed");
+  expect_true(handshakes == seen_handshakes, "withdrawn update taken");
+  wait_outcomes(1, 7000);
+  wait_edges(300);
+  expect_true(commits == seen_commits + 1, "update after re-enable not committed");
+endtask
+
+// ----------------------------------------------------------------------------
+// Delay changed in mid-block, in mid-solve and with an update offered
+// ----------------------------------------------------------------------------
+task automatic test_delay_change();
+  longint solve_time;
+  longint seen_outcomes;
+  longint seen_handshakes;
+
+  enable_cal(12, 12);
+  wait_edges(3000);
+  at_next_edge();
+  cal_delay     = 13;
+  plant_latency = 13;
+  wait_outcomes(1, 7000);
+  solve_time = solve_cycles_max;
+  expect_reasons(0, 0, 0, 1);
+
+  // Mid-solve
+  wait_block_ends(1, 6000);
+  wait_edges(solve_time / 2);
+  seen_outcomes = outcomes;
+  at_next_edge();
+  cal_delay     = 12;
+  plant_latency = 12;
+  wait_edges(1200);
+  expect_true(outcomes == seen_outcomes, "outcome after a delay change in mid-solve");
+
+  // Offered update stays offered across a delay change
+  hold_ready = 1'b1;
+  wait_outcomes(1, 7000);
+  seen_handshakes = handshakes;
+  at_next_edge();
+  cal_delay     = 14;
+  plant_latency = 14;
+  wait_edges(10);
+  expect_true(cal_regs_update_valid === 1'b1, "offered update withdrawn by a delay change");
+  at_next_edge();
+  hold_ready = 1'b0;
+  wait_edges(10);
+  expect_true(handshakes == seen_handshakes + 1, "offered update not taken after a delay change");
+  wait_outcomes(1, 7000);
+  expect_reasons(0, 0, 0, 3);
+endtask
+
+// ----------------------------------------------------------------------------
+// Restarts and a disable just after a block's last pair
+// ----------------------------------------------------------------------------
+// Returns once the model has taken 4,095 pairs of the current block. With no
+// gaps and no idle slots the next edge takes the last pair, so f is returned.
+task automatic wait_last_pair(output longint f);
+  @(cycle_checked);
+  while (sums_model.pairs != BlockPairs - 1) @(cycle_checked);
+  f = edge_now + 1;
+endtask
+
+// Setting written now is seen by the unit at the given edge
+task automatic settle_at(longint target);
+  while (edge_now < target - 2) @(cycle_checked);
+  if (edge_now != target - 2) fail("settle_at: edge already passed");
+endtask
+
+task automatic test_restart_window();
+  longint f;
+  longint discarded;
+  longint completed;
+  longint seen_outcomes;
+  longint offsets[4] = '{5, 6, 8, 9};
+  longint disables[2] = '{3, 7};
+
+  enable_cal(3, 3);
+
+  // Delay changes: f + 5 discards, f + 6 and f + 8 copy without a solve, and
+  // f + 9 abandons the solve that started at f + 8
+  foreach (offsets[index]) begin
+    wait_last_pair(f);
+    discarded     = sums_model.blocks_discarded;
+    completed     = sums_model.blocks_completed;
+    seen_outcomes = outcomes;
+    settle_at(f + offsets[index]);
+    cal_delay     = 4 + index;
+    plant_latency = 4 + index;
+    wait_edges(1200);
+    expect_true(sums_model.block_start == f + offsets[index],
+                $sformatf("restart at f + %0d instead of f + %0d", sums_model.block_start - f,
+                          offsets[index]));
+    if (offsets[index] <= 5) begin
+      expect_true(sums_model.blocks_discarded == discarded + 1 &&
+                  sums_model.blocks_completed == completed,
+                  $sformatf("block with a restart at f + %0d kept", offsets[index]));
+    end else begin
+      expect_true(sums_model.blocks_completed == completed + 1,
+                  $sformatf("block with a restart at f + %0d lost", offsets[index]));
+    end
+    expect_true(outcomes == seen_outcomes,
+                $sformatf("outcome of a block with a restart at f + %0d", offsets[index]));
+  end
+
+  // Disables act like restarts: f + 3 discards, f + 7 copies without a solve
+  foreach (disables[index]) begin
+    wait_last_pair(f);
+    discarded     = sums_model.blocks_discarded;
+    completed     = sums_model.blocks_completed;
+    seen_outcomes = outcomes;
+    settle_at(f + disables[index]);
+    cal_enable = 1'b0;
+    wait_edges(1200);
+    expect_true(sums_model.blocks_completed == completed + longint'(index) &&
+                sums_model.blocks_discarded == discarded + 1 - longint'(index),
+                $sformatf("block with a disable at f + %0d: %0d completed, %0d discarded",
+                          disables[index], sums_model.blocks_completed - completed,
+                          sums_model.blocks_discarded - discarded));
+    expect_true(outcomes == seen_outcomes, "outcome of a block ended while disabled");
+    enable_cal(3, 3);
+  end
+
+  wait_outcomes(1, 7000);
+  expect_reasons(0, 0, 0, 1);
+  expect_true(unsolved == 3 && abandoned == 1,
+              $sformatf("%0d blocks copied without a solve (3 expected), %0d solves abandoned (1)",
+                        unsolved, abandoned));
+endtask
+
+// ----------------------------------------------------------------------------
+// Reset in mid-block and in mid-solve
+// ----------------------------------------------------------------------------
+task automatic test_reset_traffic();
+  enable_cal(20, 20);
+  wait_edges(2000);
+  reset_unit(3);
+  wait_outcomes(1, 7000);
+  wait_block_ends(1, 6000);
+  wait_edges(5);
+  reset_unit(1);
+  wait_edges(1200);
+  expect_true(outcomes == 1, "outcome after a reset in mid-solve");
+  wait_outcomes(1, 7000);
+  expect_reasons(0, 0, 0, 2);
+endtask
+
+// ----------------------------------------------------------------------------
+// Dispatch
+// ----------------------------------------------------------------------------
+task automatic run_test(string name);
+  case (name)
+    "sums":             test_sums();
+    "refuse":           test_refuse();
+    "update_k5":        test_update_settle(5, 6);
+    "update_k7":        test_update_settle(7, 3);
+    "offset_half_turn": test_offset_half_turn();
+    "delay_ends":       test_delay_ends();
+    "fill_d255":        test_fill_d255();
+    "enable_clears":    test_enable_clears();
+    "overrun":          test_overrun();
+    "disable_mid":      test_disable_mid();
+    "delay_change":     test_delay_change();
+    "reset_traffic":    test_reset_traffic();
+    "restart_window":   test_restart_window();
+    "thresholds":       test_thresholds();
+    default:            fail($sformatf("unknown test %s", name));
+  endcase
+endtask
