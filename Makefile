@@ -7,6 +7,7 @@ BUILD     ?= default
 TEST      ?= smoke
 SEED      ?= 1
 BENCH     ?= top
+RANDOM_STATE ?= 0
 
 .DEFAULT_GOAL := all
 
@@ -31,7 +32,7 @@ UNIT_arg  := dv/unit/hds_arg_tb.f hds_arg_tb
 UNIT_asin := dv/unit/hds_asin_tb.f hds_asin_tb
 UNIT_cal  := dv/unit/hds_cal_tb.f hds_cal_tb
 
-.PHONY: all lint elab test sim clean tools-check $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint elab test sim verilate clean tools-check $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
@@ -61,12 +62,29 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # One run: BENCH=top|arg|asin|cal, BUILD, TEST, SEED, OUT (dump folder)
 OUT ?= $(BUILD_DIR)/run/$(BENCH)-$(BUILD)-$(TEST)-$(SEED)
 
+# The same top-level bench built by Verilator: BENCH=vtop runs the binary
+# that `make verilate BUILD=...` leaves in VL_DIR
+VL_DIR   = $(BUILD_DIR)/verilator-$(BUILD)
+VL_FLAGS = --binary --timing --assert --timescale 1ns/1ps -O2 -j $(shell nproc) -Wno-fatal -Wno-lint -Wno-style \
+           --x-assign unique --x-initial unique
+
+verilate:
+	verilator $(VL_FLAGS) --top-module hds_tb $(foreach p,$(PARAMS_$(BUILD)),-G$(p)) \
+	  -f $(RTL_F_$(BUILD)) -f $(SVA_F_$(BUILD)) -f $(TB_F) $(MODEL_C) rtl/lint.vlt \
+	  dv/tb/hds_tb.vlt --Mdir $(VL_DIR) > $(BUILD_DIR)/verilate-$(BUILD).log 2>&1 \
+	  || { tail -n 30 $(BUILD_DIR)/verilate-$(BUILD).log; exit 1; }
+
 sim:
 	mkdir -p $(OUT)
-ifeq ($(BENCH),top)
+ifeq ($(BENCH),vtop)
+	$(VL_DIR)/Vhds_tb +HDS_TEST=$(TEST) +HDS_OUT=$(OUT) +verilator+seed+$(SEED) \
+	  +verilator+error+limit+1000000 $(PLUSARGS) \
+	  $(if $(filter 1,$(RANDOM_STATE)),+verilator+rand+reset+2)
+else ifeq ($(BENCH),top)
 	$(call sim_run,$(RTL_F_$(BUILD)) $(SVA_F_$(BUILD)) $(TB_F),$(MODEL_C),hds_tb,$(SEED),\
 	  $(PARAMS_$(BUILD)),\
-	  +HDS_TEST=$(TEST) +HDS_OUT=$(OUT) $(PLUSARGS))
+	  +HDS_TEST=$(TEST) +HDS_OUT=$(OUT) $(PLUSARGS) \
+	  $(if $(filter 1,$(RANDOM_STATE)),$(call sim_random_state,$(SEED),hds_top)))
 else
 	$(call sim_run,$(RTL_F_default) $(SVA_F_default) $(word 1,$(UNIT_$(BENCH))),$(MODEL_C),\
 	  $(word 2,$(UNIT_$(BENCH))),$(SEED),,+HDS_TEST=$(TEST) +HDS_OUT=$(OUT) $(PLUSARGS))
