@@ -10,7 +10,8 @@ Findings
 The architecture was reviewed before design work by readers who had no part
 in it. They worked concrete cases through it and recomputed its budgets, and
 each fault they could show is listed below with its fix and the test or run
-that covers it. The table below gives the first review.
+that covers it. A covering test is named by its bench and test name in the
+regression list (``make test``). The table below gives the first review.
 
 ======  ========  ===============================================  ===============================================  ====================================
 ID      Severity  Failing case                                     Fix                                              Covered by
@@ -29,7 +30,7 @@ DR-3    medium    Input (20000, 0) normalized to the top of        The larger co
 DR-4    medium    A split accumulator copied and cleared in one    Three 16-bit segments, each copied and cleared   block sums compared bit for bit
                   cycle moves the last pair's carry into the next  in the cycle the last carry reaches it.          (``cal sums``)
                   block.
-DR-5    high      A swap closes the old bank. A calibration        The bank is closed from the swap until the last  ``top regs_closure``,
+DR-5    high      A swap closes the old bank. A calibration        The bank is closed from the swap until the last  ``top swap_dr5``,
                   commit 90 cycles later is not held, and the      slot using it has left and it has been           ``top cal_commit_closure``
                   reload then overwrites half of it, so a mixed    reloaded. APB writes and commits are held, and
                   bank goes live.                                  held writes land after the reload.
