@@ -1,3 +1,7 @@
+// ============================================================================
+// hds.f : RTL of the default build
+// ============================================================================
+
 rtl/hds_pkg.sv
 rtl/hds_cordic_pkg.sv
 rtl/hds_regs_pkg.sv

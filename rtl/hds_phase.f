@@ -1,3 +1,7 @@
+// ============================================================================
+// hds_phase.f : RTL of the phase-only build
+// ============================================================================
+
 rtl/hds_pkg.sv
 rtl/hds_cordic_pkg.sv
 rtl/hds_regs_pkg.sv

@@ -25,7 +25,9 @@ def main() -> None:
         "// AtanTurnsF[i] is atan(2^-i) / (2 pi) rounded to nearest with F fraction bits.",
         "",
         "// The phase-only build has no rotators, so it reads only one of the tables.",
+        "// verilog_format: off",
         "`pragma diagnostic ignore=\"-Wunused-package-parameter\"",
+        "// verilog_format: on",
         "",
         "package hds_cordic_pkg;",
         "",
@@ -34,11 +36,11 @@ def main() -> None:
     for fraction in FRACTIONS:
         width = fraction - 2
         lines.append("")
-        lines.append(f"  localparam logic [{width - 1}:0] AtanTurns{fraction} [AtanEntries] = '{{")
+        lines.append(f"  localparam logic [{width - 1}:0] AtanTurns{fraction}[AtanEntries] = '{{")
         values = [atan_turns(i, fraction) for i in range(ENTRIES)]
         for i, value in enumerate(values):
             comma = "," if i < ENTRIES - 1 else ""
-            lines.append(f"    {width}'d{value}{comma}")
+            lines.append(f"      {width}'d{value}{comma}")
         lines.append("  };")
     lines += ["", "endpackage", ""]
     print("\n".join(lines))
