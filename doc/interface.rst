@@ -19,7 +19,7 @@ For an input with envelope r and phase theta, and branch amplitudes a1 and a2,
 the branch angles are alpha_k = arccos(x_k) with
 x_k = (r^2 + a_k^2 - a_other^2) / (2 r a_k). Branch 1 leaves at
 theta + alpha1 + offset1 and branch 2 at theta - alpha2 + offset2. The envelope
-is first limited to the range the two branches can reach, from |a1 - a2| to
+is first limited to the range the two branches can reach, from \|a1 - a2\| to
 a1 + a2.
 
 The sample path is one pipeline without stalls. Every unit is a fixed-depth

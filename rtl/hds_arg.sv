@@ -57,7 +57,7 @@ module hds_arg
   localparam int unsigned ResultWidth = 21;
   localparam int unsigned ResultDrop = 27;
 
-  // The root exponent is carried as h + ExponentBias, which is never negative
+  // The root exponent is carried as h + ExponentBias, which is never negative.
   localparam int unsigned ExponentBias = RootScaleDrop - OperandDrop;
   localparam int unsigned ExponentOffset = 2 * (DistanceWidth - MantissaWidth) + 2 * ExponentBias;
 
@@ -103,7 +103,7 @@ module hds_arg
   end
 
   // --------------------------------------------------------------------------
-  // Bank copies named by the slot in each reading stage
+  // Bank copies by slot tag
   // --------------------------------------------------------------------------
   logic        [LimitWidth-1:0] upper_limit_s0;
   logic        [LimitWidth-1:0] lower_limit_s0;
@@ -124,7 +124,7 @@ module hds_arg
   assign recip2_shift_s27 = regs_arg_branch_bank[side_s[27].branch_tag].recip2_shift;
 
   // --------------------------------------------------------------------------
-  // Reciprocal of the envelope mantissa (stages 1 to 20)
+  // Reciprocal, stages 1 to 20
   // --------------------------------------------------------------------------
   logic [QuotientWidth-1:0] recip_s20;
 
@@ -140,7 +140,7 @@ module hds_arg
   );
 
   // --------------------------------------------------------------------------
-  // Newton step (stages 21 to 27)
+  // Newton step, stages 21 to 27
   // --------------------------------------------------------------------------
   logic [      EnergyWidth-1:0] energy_s21;
   logic [       ShiftWidth-1:0] shift_s21;
@@ -183,7 +183,7 @@ module hds_arg
       .product(square_s22)
   );
 
-  // Energy scaled by the square of the mantissa scale
+  // Energy times 2^(2 shift)
   assign energy_scaled = ScaledEnergyFull'(energy_s21) << {shift_s21, 1'b0};
 
   always_ff @(posedge clk) begin
@@ -231,7 +231,7 @@ module hds_arg
   );
 
   // --------------------------------------------------------------------------
-  // Distances to the limits (stages 1 to 4)
+  // Limit distances, stages 1 to 4
   // --------------------------------------------------------------------------
   logic [DistanceWidth-1:0] energy_wide_s0;
   logic [DistanceWidth-1:0] upper_distance_s2;
@@ -299,7 +299,7 @@ module hds_arg
   end
 
   // --------------------------------------------------------------------------
-  // Product of the distances and square root (stages 5 to 27)
+  // Distance product and root, stages 5 to 27
   // --------------------------------------------------------------------------
   logic [ ProductWidth-1:0] product_s6;
   logic [CountSumWidth-1:0] zeros_s6;
@@ -367,7 +367,7 @@ module hds_arg
   );
 
   // --------------------------------------------------------------------------
-  // Numerators (stages 25 to 28)
+  // Numerators, stages 25 to 28
   // --------------------------------------------------------------------------
   logic [   EnergyWidth-1:0] energy_s24;
   logic [    ShiftWidth-1:0] shift_s27;
@@ -401,7 +401,7 @@ module hds_arg
   end
 
   // --------------------------------------------------------------------------
-  // Per branch: scale, operands, products and selection (stages 25 to 32)
+  // Branch arguments, stages 25 to 32
   // --------------------------------------------------------------------------
   logic                     diff_zero_s31;
   logic                     diff_negative_s31;
@@ -461,7 +461,7 @@ module hds_arg
 
     assign numerator_sign_s26 = numerator_s26[NumeratorWidth-1];
 
-    // Magnitude of the numerator
+    // Numerator magnitude
     hds_arg_add #(
         .Width   (NumeratorWidth),
         .LowWidth(NumeratorLowWidth)
@@ -495,7 +495,7 @@ module hds_arg
         .product(scale_s29)
     );
 
-    // Shift counts of the two operands
+    // Operand shift counts
     always_ff @(posedge clk) begin
       numerator_shift_s28 <= ShiftSumWidth'(shift_s27) + ShiftSumWidth'(recip_shift_s27);
       root_shift_s28 <= RootShiftWidth'(exponent_s27) + RootShiftWidth'(shift_s27) +
@@ -536,7 +536,7 @@ module hds_arg
         .product(sine_s31)
     );
 
-    // Smaller of the two, limited to 1/sqrt(2); ties go to the cosine
+    // Smaller of the two, ties to the cosine
     assign cosine_first = cosine_s31 <= sine_s31;
     assign cosine_over  = cosine_s31 > ResultWidth'(ArgMax);
     assign sine_over    = sine_s31 > ResultWidth'(ArgMax);
@@ -549,7 +549,7 @@ module hds_arg
       end
     end
 
-    // Limit slots take the exact limit angles
+    // Forced limit angles
     always_ff @(posedge clk) begin
       if (side_s[31].upper) begin
         arg_q       <= '0;

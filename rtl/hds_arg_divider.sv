@@ -48,7 +48,7 @@ module hds_arg_divider #(
       quotient_s[stage] <= QuotientWidth'({quotient_in, !remainder_next[RemainderWidth-1]});
     end
 
-    // The last stage keeps only its quotient bit
+    // The last stage keeps only its quotient bit.
     if (stage < QuotientWidth) begin : g_carry
       always_ff @(posedge clk) begin
         remainder_s[stage] <= remainder_next;

@@ -49,7 +49,7 @@ module hds_arg_root #(
       root_s[stage] <= RootWidth'({root_in, !remainder_next[RemainderWidth-1]});
     end
 
-    // The last stage keeps only its root bit
+    // The last stage keeps only its root bit.
     if (stage < RootWidth) begin : g_carry
       always_ff @(posedge clk) begin
         remainder_s[stage] <= remainder_next;

@@ -98,7 +98,7 @@ module hds_asin
         .cordic_asin_angle(cordic_asin_angle[k])
     );
 
-    // branch angle from mode and sign
+    // Branch angle from mode and sign
     always_comb begin
       case ({
         mode_s[CordicStages].sine_mode[k], mode_s[CordicStages].negative[k]
@@ -114,7 +114,7 @@ module hds_asin
       angle_s[k] <= angle_d;
     end
 
-    // round to 16-bit turns
+    // Round to 16-bit turns
     assign alpha_d = angle_s[k][AngleWidth-1:RoundShift] + phase_t'(angle_s[k][RoundShift-1]);
 
     always_ff @(posedge clk) begin

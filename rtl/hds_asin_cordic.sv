@@ -42,7 +42,7 @@ module hds_asin_cordic
     angle_t  angle;
   } half_t;
 
-  // Iteration 0 always turns (1, 0) up by a quarter turn, with gain 2
+  // Iteration 0 always turns (1, 0) up by a quarter turn, with gain 2.
   localparam vector_t StartY = vector_t'(2 << VectorFraction);
   localparam angle_t StartAngle = angle_t'(1 << (AngleWidth - 2));
 
@@ -98,7 +98,7 @@ module hds_asin_cordic
     half_t  half_d;
     angle_t angle_d;
 
-    // compare and first rotation both ways
+    // Compare and both first rotations
     always_comb begin
       half_d.up = ($signed({state_s[i].y, AlignShift'(0)}) <
                    $signed({AlignShift'(0), state_s[i].target})) && !state_s[i].x[PathWidth-1];
@@ -114,7 +114,7 @@ module hds_asin_cordic
       half_s[i] <= half_d;
     end
 
-    // angle update
+    // Angle update
     assign angle_d = half_s[i].up ? half_s[i].angle + Step : half_s[i].angle - Step;
 
     if (i < Iterations - 1) begin : g_next
@@ -122,7 +122,7 @@ module hds_asin_cordic
       vector_t y_mid;
       state_t  state_d;
 
-      // select and second rotation
+      // Select and second rotation
       assign x_mid = half_s[i].up ? half_s[i].x_up : half_s[i].x_down;
       assign y_mid = half_s[i].up ? half_s[i].y_up : half_s[i].y_down;
 

@@ -168,7 +168,7 @@ module hds_combine
     end
   end
 
-  // Reset loads the idle pair, so the outputs are defined while rst_n is low
+  // Reset loads the idle pair, so the outputs are defined while rst_n is low.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_q <= IdleOut;

@@ -30,7 +30,7 @@ module hds_combine_rotator
     angle_t  angle;
   } state_t;
 
-  // 8000 * 2^6 / 1.6467603, so the 17 iterations end at the amplitude CartAmp
+  // 8000 * 2^6 / 1.6467603, so the 17 iterations end at the amplitude CartAmp.
   localparam vector_t StartAmplitude = 20'sd310914;
 
   // --------------------------------------------------------------------------
@@ -126,7 +126,7 @@ module hds_combine_rotator
   logic signed [CartWidth-1:0] cart_i_d;
   logic signed [CartWidth-1:0] cart_q_d;
 
-  // |x| and |y| stay within 512000, so bits 19:6 hold the whole rounded word
+  // |x| and |y| stay within 512000, so bits 19:6 hold the whole rounded word.
   assign cart_i_d = state_s[Iterations].x[VectorFraction+:CartWidth] +
       CartWidth'(state_s[Iterations].x[VectorFraction-1]);
   assign cart_q_d = state_s[Iterations].y[VectorFraction+:CartWidth] +

@@ -50,7 +50,7 @@ module hds_in
     partial_t q;
   } partial_pair_t;
 
-  // Product bits from 2^13 up, the round bit included
+  // Product bits 2^13 and up
   typedef struct packed {
     logic signed [KeptWidth-1:0] i;
     logic signed [KeptWidth-1:0] q;

@@ -76,7 +76,7 @@ module hds_polar
     logic [ShiftWidth-1:0] shift;
   } count_t;
 
-  // Values carried along the CORDIC to the finishing stages
+  // Carried to the finishing stages
   typedef struct packed {
     logic                  half;
     logic [ShiftWidth-1:0] shift;
@@ -120,7 +120,7 @@ module hds_polar
     return value[SampleWidth-1] ? $unsigned(-value) : $unsigned(value);
   endfunction
 
-  // Leading-zero count as the shift that puts the top bit at 2^16, 0 for a zero input
+  // Normalizing shift, 0 for zero
   function automatic logic [ShiftWidth-1:0] norm_shift(logic [MagnitudeWidth-1:0] bits);
     logic [ShiftWidth-1:0] shift;
     shift = '0;
@@ -418,7 +418,7 @@ module hds_polar
       regs_polar_branch_bank[side_s[LimitStage-1].branch_tag].lower[LimitWidth-1:LimitLowWidth];
   assign energy_high_limit = LimitHighWidth'(energy_s[LimitStage-1][EnergyWidth-1:LimitLowWidth]);
 
-  // r^2 - S and T - r^2 as sums with the complement, the low-half carry entering as carry-in
+  // r^2 - S and T - r^2, high halves
   assign upper_difference = {1'b0, energy_high_limit} + {1'b0, ~upper_high_limit}
       + (LimitHighWidth + 1)'(!finish_s22.below_upper);
   assign lower_difference = {1'b0, lower_high_limit} + {1'b0, ~energy_high_limit}

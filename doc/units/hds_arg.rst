@@ -245,6 +245,6 @@ Accuracy
 ~~~~~~~~
 
 Most of the angle error that this unit adds comes from truncating the 20-bit
-root. The end-to-end phase accuracy of the block is measured by the phase-accuracy tests
-of the top-level regression (``make test``).
+root. The end-to-end phase accuracy of the block is measured by the
+phase-accuracy tests of the top-level regression (``make test``).
 

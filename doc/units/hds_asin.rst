@@ -185,9 +185,9 @@ rotation and updates z. Three output stages follow, as the table below shows.
 ==========  ==========================================================
 Stage       Content
 ==========  ==========================================================
-2i - 1      iteration i: compare, first rotation for both directions,
-            target rescaling
-2i          iteration i: selection, second rotation, angle update
+2i - 1      compare, first rotation for both directions and target
+            rescaling of iteration i
+2i          selection, second rotation and angle update of iteration i
 35          branch angle A from the mode and sign
 36          rounding to 16-bit turns
 37          forced angles at the limits, output register

@@ -58,9 +58,10 @@ Gain arithmetic
 
 The gain is ``regs_in_gain_bank[gain_tag].gain``, read with the slot's own
 gain tag as the slot enters. hds_regs never writes a copy that a slot in
-flight names, so the gain cannot change under the slot. Each of I and Q is multiplied and rounded exactly as the section on
-the input gain stage gives, so a post-gain component y lies in
--32767 to +32767 and the value -32768 never leaves hds_in. The product is
+flight names, so the gain cannot change under the slot. Each of I and Q is
+multiplied and rounded exactly as the section on the input gain stage gives,
+so a post-gain component y lies in -32767 to +32767 and the value -32768
+never leaves hds_in. The product is
 formed from two partial products over the low and high bytes of the gain,
 which changes nothing in the result. The saturation flag of the slot is set
 when the slot is valid and at least one of its two components was limited. An

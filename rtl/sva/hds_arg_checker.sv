@@ -40,7 +40,7 @@ module hds_arg_checker
   localparam logic [2*RootWidth-1:0] RadicandMin = (2 * RootWidth)'(1) << (2 * RootWidth - 2);
 
   // --------------------------------------------------------------------------
-  // Input slots and radicands delayed for the look-back checks
+  // Delayed inputs and radicands
   // --------------------------------------------------------------------------
   hds_polar_arg_t                   input_s   [1:ArgLatency];
   logic           [2*RootWidth-1:0] radicand_s[1:RootStages];
@@ -74,7 +74,7 @@ module hds_arg_checker
   assign root_settled  = settle_count > 8'(RootStage);
   assign settled       = settle_count >= 8'(SettleCycles);
 
-  // Bank copy named by the slot on the output
+  // Output slot's bank copy
   logic signed [ DiffWidth-1:0] out_diff;
   logic        [RecipWidth-1:0] out_recip1;
   logic        [RecipWidth-1:0] out_recip2;
@@ -118,7 +118,7 @@ module hds_arg_checker
   assign root_low       = wide_t'(root_s27) * wide_t'(root_s27);
   assign root_high      = (wide_t'(root_s27) + wide_t'(1)) * (wide_t'(root_s27) + wide_t'(1));
 
-  // Data registers are not reset, so a check looks only at known operands
+  // Data registers are not reset, so a check looks only at known operands.
   assign recip_known    = !$isunknown(recip_mag);
   assign distance_known = !$isunknown({upper_distance_s3, lower_distance_s3});
   assign root_known     = !$isunknown(root_radicand);

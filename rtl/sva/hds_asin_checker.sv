@@ -40,7 +40,7 @@ module hds_asin_checker
 
   typedef logic [PhaseWidth-1:0] phase_t;
 
-  // A slot at a limit is forced, and its arguments are not used
+  // A slot at a limit is forced, and its arguments are not used.
   logic computed_s[1:AsinLatency-1];
 
   for (genvar stage = 1; stage < AsinLatency; stage++) begin : g_computed
@@ -139,7 +139,7 @@ module hds_asin_checker
   // --------------------------------------------------------------------------
 
   // Iteration i leaves its first half after stage 2i - 1 and its state after
-  // stage 2i, where the next iteration starts
+  // stage 2i, where the next iteration starts.
   for (genvar k = 0; k < Branches; k++) begin : g_range
     for (genvar i = 1; i < Iterations; i++) begin : g_iteration
       a_half_range :
@@ -189,7 +189,7 @@ module hds_asin_checker
       asin_combine_slot.theta == entry_s[AsinLatency].theta)
   else $error("hds_asin: theta not delayed by %0d cycles", AsinLatency);
 
-  // Identical operands must leave as identical angles in the same slot
+  // Identical operands must leave as identical angles in the same slot.
   a_branch_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
       settled && entry_s[AsinLatency].matched |->

@@ -29,7 +29,7 @@ module hds_combine_checker
   localparam logic [PowerWidth-1:0] PowerMin = PowerWidth'(7991 * 7991);
   localparam logic [PowerWidth-1:0] PowerMax = PowerWidth'(8009 * 8009);
 
-  // Phase words at least this far inside a quadrant must show its signs
+  // Phase words at least this far inside a quadrant must show its signs.
   localparam logic [PhaseWidth-3:0] QuadrantMargin = 14'd256;
 
   typedef logic [PhaseWidth-1:0] phase_t;
@@ -55,7 +55,7 @@ module hds_combine_checker
     return $unsigned(wide_i * wide_i + wide_q * wide_q);
   endfunction
 
-  // Signs of I and Q must match the quadrant of the phase word
+  // I and Q signs against the quadrant
   function automatic logic quadrant_ok(phase_t phase, cart_t i, cart_t q);
     logic [PhaseWidth-3:0] position;
     position = phase[PhaseWidth-3:0];
@@ -158,7 +158,7 @@ module hds_combine_checker
       settled |-> combine_out_branch.valid == (entry_s[Latency].live && entry_s[Latency].valid))
   else $error("hds_combine: valid not delayed by %0d cycles", Latency);
 
-  // Both branches of one slot leave together, and match theta, angles and offsets
+  // Both branches of one slot leave together and match theta, angles and offsets.
   a_branch_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
       settled && entry_s[Latency].live |->

@@ -130,7 +130,7 @@ module hds_polar_checker
       side_s[3].live && side_s[3].zero |-> norm_top == '0);
 
   // --------------------------------------------------------------------------
-  // CORDIC paths, recomputed four bits wider to catch a wrap
+  // CORDIC paths, four bits wider
   // --------------------------------------------------------------------------
   wide_t first_x;
   wide_t first_y;
@@ -259,7 +259,7 @@ module hds_polar_checker
             && LimitWidth'(polar_arg_slot.energy) < upper_out)));
 
   // --------------------------------------------------------------------------
-  // Against the slot that entered one latency earlier
+  // Against the entering slot
   // --------------------------------------------------------------------------
   a_side_latency :
   assert property (@(posedge clk) disable iff (!rst_n) (settled == 5'(PolarLatency)) |-> passed(
