@@ -29,8 +29,8 @@ module hds_in
   localparam int unsigned PartialWidth = SampleWidth + ByteWidth + 1;
   localparam int unsigned ProductWidth = SampleWidth + GainWidth;
   localparam int unsigned GainFraction = 14;
-  localparam int unsigned KeptWidth = ProductWidth - GainFraction + 1;
-  localparam int unsigned ScaledWidth = KeptWidth - 1;
+  localparam int unsigned ScaledWidth = ProductWidth - GainFraction;
+  localparam logic signed [ProductWidth-1:0] RoundHalf = 1 <<< (GainFraction - 1);
 
   localparam logic signed [ScaledWidth-1:0] ScaledMax = ScaledWidth'(SampleMax);
   localparam logic signed [ScaledWidth-1:0] ScaledMin = -ScaledWidth'(SampleMax);
@@ -50,10 +50,10 @@ module hds_in
     partial_t q;
   } partial_pair_t;
 
-  // Product bits 2^13 and up
+  // Rounded products, before the limit
   typedef struct packed {
-    logic signed [KeptWidth-1:0] i;
-    logic signed [KeptWidth-1:0] q;
+    logic signed [ScaledWidth-1:0] i;
+    logic signed [ScaledWidth-1:0] q;
   } product_pair_t;
 
   typedef struct packed {
@@ -73,20 +73,19 @@ module hds_in
     return partial;
   endfunction
 
-  // Product bits below 2^13 cannot change the rounded result, so they are dropped here.
+  // The rounding constant rides in the multiply's own final add, so that stage 4 holds only
+  // the limit compare and select.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic signed [KeptWidth-1:0] gain_product(partial_t partial);
+  function automatic logic signed [ScaledWidth-1:0] gain_product(partial_t partial);
     logic signed [ProductWidth-1:0] product;
-    product = (ProductWidth'(partial.high) <<< ByteWidth) + ProductWidth'(partial.low);
-    return $signed(product[ProductWidth-1:GainFraction-1]);
+    product = (ProductWidth'(partial.high) <<< ByteWidth) + ProductWidth'(partial.low) + RoundHalf;
+    return $signed(product[ProductWidth-1:GainFraction]);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // (p + 2^13) >> 14 with the round bit as carry-in, then the symmetric limit
-  function automatic gained_t round_saturate(logic signed [KeptWidth-1:0] kept);
-    logic signed [ScaledWidth-1:0] scaled;
-    gained_t                       gained;
-    scaled = $signed(kept[KeptWidth-1:1]) + ScaledWidth'($signed({1'b0, kept[0]}));
+  // Symmetric limit of (p + 2^13) >> 14
+  function automatic gained_t round_saturate(logic signed [ScaledWidth-1:0] scaled);
+    gained_t gained;
     if (scaled > ScaledMax) begin
       gained.limited = 1'b1;
       gained.value   = SampleMax;
@@ -176,7 +175,7 @@ module hds_in
   end
 
   // --------------------------------------------------------------------------
-  // Stage 3: gain products
+  // Stage 3: rounded gain products
   // --------------------------------------------------------------------------
   product_pair_t product_s3;
   hds_side_t     side_s3;
@@ -195,7 +194,7 @@ module hds_in
   end
 
   // --------------------------------------------------------------------------
-  // Stage 4: round and saturate
+  // Stage 4: saturate
   // --------------------------------------------------------------------------
   gained_t   gained_i;
   gained_t   gained_q;

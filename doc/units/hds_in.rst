@@ -49,8 +49,8 @@ Stage  Content
 1      Input register: I and Q, gain of the copy named by the gain tag, sideband
        with live, valid, idle and bank tags
 2      Gain partial products
-3      Gain products
-4      Rounded and saturated I and Q, saturation flag (``in_polar_slot``)
+3      Gain products with the rounding constant 2^13 added, shifted right by 14
+4      Saturated I and Q, saturation flag (``in_polar_slot``)
 =====  =========================================================================
 
 Gain arithmetic
