@@ -25,7 +25,7 @@ static const int64_t hds_atan_turns20[17] = {
 };
 
 /* --------------------------------------------------------------------------
- * Integer helpers
+ * Integer arithmetic
  * -------------------------------------------------------------------------- */
 
 /* floor(value / 2^shift) for either sign */

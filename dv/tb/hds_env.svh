@@ -168,7 +168,7 @@ class hds_env;
   endfunction
 
   // --------------------------------------------------------------------------
-  // Register helpers
+  // Register access
   // --------------------------------------------------------------------------
   task write_ctrl(bit enable, bit cal_en, bit arm = 1'b0, bit disarm = 1'b0);
     apb.write(RegCtrl, {28'h0, disarm, arm, cal_en, enable});

@@ -2,7 +2,7 @@
 // hds_stimulus.svh : sample payloads and bank settings
 // ============================================================================
 
-// Payload helpers; payloads use $urandom, never randomize()
+// Payloads, drawn with $urandom, never randomize()
 class hds_stimulus;
   static function bit [31:0] pack(int i, int q);
     return {16'(q), 16'(i)};

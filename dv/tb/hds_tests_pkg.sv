@@ -8,7 +8,7 @@ package hds_tests_pkg;
 
   import hds_env_pkg::*;
 
-  `include "hds_test_helpers.svh"
+  `include "hds_test_utils.svh"
   `include "hds_sample_tests.svh"
   `include "hds_reg_tests.svh"
   `include "hds_cal_case_tests.svh"

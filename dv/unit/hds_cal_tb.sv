@@ -797,7 +797,7 @@ module hds_cal_tb;
   endfunction
 
   // --------------------------------------------------------------------------
-  // Test helpers
+  // Common test tasks
   // --------------------------------------------------------------------------
   task automatic wait_edges(longint count);
     for (longint index = 0; index < count; index++) @(posedge clk);

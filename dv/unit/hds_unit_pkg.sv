@@ -147,7 +147,7 @@ package hds_unit_pkg;
   endclass
 
   // --------------------------------------------------------------------------
-  // Random helpers
+  // Random values
   // --------------------------------------------------------------------------
   function automatic int urange(int low, int high);
     return low + int'($urandom_range(32'(high - low), 0));

@@ -1,5 +1,5 @@
 // ============================================================================
-// hds_test_helpers.svh : probes and sources shared by the tests
+// hds_test_utils.svh : probes and sources shared by the tests
 // ============================================================================
 
 // Finds the edge that accepts the first beat and the edge that samples the
