@@ -61,53 +61,48 @@ module hds_regs
 
   localparam logic [7:0] LatencyField = 8'(LATENCY);
   localparam logic [ApbDataWidth-1:0] BuildValue = {16'h0, LatencyField, 6'h0, CAL, CARTESIAN};
-  localparam int unsigned SumIndexWidth = 4;
 
   // ==========================================================================
   // Address decode
   // ==========================================================================
-  hds_regs_reg_e                     reg_sel;
-  logic          [SumIndexWidth-1:0] sum_index;
-  logic                              sum_high;
+  logic          [WordWidth-1:0] reg_word;
+  hds_regs_reg_e                 reg_sel;
+  logic                          reg_in_range;
+  logic                          reg_mapped;
+  logic                          sum_sel;
 
-  // Sums are two words apart from 0x080, LO first
-  assign sum_index = paddr[SumIndexWidth+2:3];
-  assign sum_high  = paddr[2];
+  assign reg_word = paddr[WordLsb+:WordWidth];
+  assign reg_sel = hds_regs_reg_e'(reg_word);
+  assign reg_in_range = (paddr[ApbAddrWidth-1:WordLsb+WordWidth] == '0) &&
+                        (paddr[WordLsb-1:0] == '0);
+  assign sum_sel = (reg_word >= SumWordFirst) && (reg_word <= SumWordLast);
 
-  always_comb begin
-    reg_sel = RegNone;
-    case (paddr)
-      AddrId:            reg_sel = RegId;
-      AddrVersion:       reg_sel = RegVersion;
-      AddrBuild:         reg_sel = RegBuild;
-      AddrCtrl:          reg_sel = RegCtrl;
-      AddrStatus:        reg_sel = RegStatus;
-      AddrIntEn:         reg_sel = RegIntEn;
-      AddrBankStatus:    reg_sel = RegBankStatus;
-      AddrGainShadow:    reg_sel = RegGainShadow;
-      AddrGainActive:    reg_sel = RegGainActive;
-      AddrA1Shadow:      reg_sel = RegA1Shadow;
-      AddrA2Shadow:      reg_sel = RegA2Shadow;
-      AddrOffset1Shadow: reg_sel = RegOffset1Shadow;
-      AddrOffset2Shadow: reg_sel = RegOffset2Shadow;
-      AddrA1Active:      reg_sel = RegA1Active;
-      AddrA2Active:      reg_sel = RegA2Active;
-      AddrOffset1Active: reg_sel = RegOffset1Active;
-      AddrOffset2Active: reg_sel = RegOffset2Active;
-      AddrCalCfg:        reg_sel = RegCalCfg;
-      AddrCalQmin:       reg_sel = RegCalQmin;
-      AddrCalNom:        reg_sel = RegCalNom;
-      AddrCalQuality:    reg_sel = RegCalQuality;
-      AddrCalGain1:      reg_sel = RegCalGain1;
-      AddrCalGain2:      reg_sel = RegCalGain2;
-      AddrCalCount:      reg_sel = RegCalCount;
-      default: begin
-        if ((paddr >= AddrSumFirst) && (paddr <= AddrSumLast) && (paddr[1:0] == 2'b00)) begin
-          reg_sel = RegSum;
-        end
-      end
-    endcase
-  end
+  assign reg_mapped = reg_in_range && (sum_sel || (reg_sel inside {
+    RegId,
+    RegVersion,
+    RegBuild,
+    RegCtrl,
+    RegStatus,
+    RegIntEn,
+    RegBankStatus,
+    RegGainShadow,
+    RegGainActive,
+    RegA1Shadow,
+    RegA2Shadow,
+    RegOffset1Shadow,
+    RegOffset2Shadow,
+    RegA1Active,
+    RegA2Active,
+    RegOffset1Active,
+    RegOffset2Active,
+    RegCalCfg,
+    RegCalQmin,
+    RegCalNom,
+    RegCalQuality,
+    RegCalGain1,
+    RegCalGain2,
+    RegCalCount
+  }));
 
   logic read_only;
   logic branch_field;
@@ -115,7 +110,7 @@ module hds_regs
   logic bank_target_gain;
   logic cal_setting;
 
-  assign read_only = reg_sel inside {
+  assign read_only = sum_sel || (reg_sel inside {
     RegId,
     RegVersion,
     RegBuild,
@@ -128,9 +123,8 @@ module hds_regs
     RegCalQuality,
     RegCalGain1,
     RegCalGain2,
-    RegCalCount,
-    RegSum
-  };
+    RegCalCount
+  });
 
   assign branch_field = (reg_sel == RegA1Shadow) || (reg_sel == RegA2Shadow) ||
                         (reg_sel == RegOffset1Shadow) || (reg_sel == RegOffset2Shadow);
@@ -141,18 +135,36 @@ module hds_regs
   // ==========================================================================
   // Transfer state
   // ==========================================================================
-  logic                    pready_q;
-  logic                    pslverr_q;
-  logic [ApbDataWidth-1:0] prdata_q;
-  logic [  CoeffWidth-1:0] lane_mask;
-  logic                    transfer_next;
-  logic                    write_done;
-
-  assign lane_mask = {{8{pstrb[1]}}, {8{pstrb[0]}}};
+  logic                                pready_q;
+  logic                                pslverr_q;
+  logic             [ApbDataWidth-1:0] prdata_q;
+  hds_regs_access_t                    access_q;
+  logic             [  CoeffWidth-1:0] lane_mask;
+  logic                                transfer_next;
+  logic                                write_done;
 
   // Outputs are registered, so the next cycle's answer is formed now
   assign transfer_next = psel && (!penable || !pready_q);
-  assign write_done    = psel && penable && pready_q && pwrite && !pslverr_q;
+
+  // Writes land from this copy of the setup phase, which the bus holds to the
+  // end of the transfer, so no port reaches the bank logic
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      access_q <= '0;
+    end else if (transfer_next) begin
+      access_q <= '{
+          write: pwrite,
+          target: reg_sel,
+          strobe: pstrb[1:0],
+          data: pwdata[CoeffWidth-1:0]
+      };
+    end
+  end
+
+  // pready is high only in an access phase, where the bus keeps psel and
+  // penable high, so the end of a write needs neither
+  assign write_done = pready_q && access_q.write && !pslverr_q;
+  assign lane_mask  = {{8{access_q.strobe[1]}}, {8{access_q.strobe[0]}}};
 
   // ==========================================================================
   // Control, status and settings
@@ -175,14 +187,14 @@ module hds_regs
   logic                              arm;
   logic                              disarm;
 
-  assign ctrl_write = write_done && (reg_sel == RegCtrl) && pstrb[0];
-  assign arm        = ctrl_write && pwdata[CtrlArmBit];
-  assign disarm     = ctrl_write && pwdata[CtrlDisarmBit];
+  assign ctrl_write = write_done && (access_q.target == RegCtrl) && access_q.strobe[0];
+  assign arm        = ctrl_write && access_q.data[CtrlArmBit];
+  assign disarm     = ctrl_write && access_q.data[CtrlDisarmBit];
 
   always_comb begin
     cal_enable_d = cal_enable_q;
     if (CAL && ctrl_write) begin
-      cal_enable_d = pwdata[CtrlCalEnBit];
+      cal_enable_d = access_q.data[CtrlCalEnBit];
     end
   end
 
@@ -191,7 +203,7 @@ module hds_regs
       enable_q     <= 1'b0;
       cal_enable_q <= 1'b0;
     end else if (ctrl_write) begin
-      enable_q     <= pwdata[CtrlEnableBit];
+      enable_q     <= access_q.data[CtrlEnableBit];
       cal_enable_q <= cal_enable_d;
     end
   end
@@ -199,32 +211,32 @@ module hds_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       delay_q <= ResetDelay;
-    end else if (write_done && (reg_sel == RegCalCfg) && pstrb[0]) begin
-      delay_q <= pwdata[DelayWidth-1:0];
+    end else if (write_done && (access_q.target == RegCalCfg) && access_q.strobe[0]) begin
+      delay_q <= access_q.data[DelayWidth-1:0];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_q <= ResetStep;
-    end else if (write_done && (reg_sel == RegCalCfg) && pstrb[1]) begin
-      step_q <= pwdata[StepLsb+:StepWidth];
+    end else if (write_done && (access_q.target == RegCalCfg) && access_q.strobe[1]) begin
+      step_q <= access_q.data[StepLsb+:StepWidth];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       min_quality_q <= ResetQmin;
-    end else if (write_done && (reg_sel == RegCalQmin)) begin
-      min_quality_q <= (min_quality_q & ~lane_mask) | (pwdata[15:0] & lane_mask);
+    end else if (write_done && (access_q.target == RegCalQmin)) begin
+      min_quality_q <= (min_quality_q & ~lane_mask) | (access_q.data & lane_mask);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nominal_q <= ResetNominal;
-    end else if (write_done && (reg_sel == RegCalNom)) begin
-      nominal_q <= (nominal_q & ~lane_mask) | (pwdata[15:0] & lane_mask);
+    end else if (write_done && (access_q.target == RegCalNom)) begin
+      nominal_q <= (nominal_q & ~lane_mask) | (access_q.data & lane_mask);
     end
   end
 
@@ -261,35 +273,35 @@ module hds_regs
           offset2: regs_path_branch_bank[regs_in_branch_ptr].offset2
       };
 
-  // Shadow field under the address, and its bank write
+  // Shadow field under the written address, and its bank write
   always_comb begin
     shadow_field = '0;
     field        = FieldNone;
-    if (reg_sel == RegGainShadow) begin
+    if (access_q.target == RegGainShadow) begin
       shadow_field = gain_shadow.gain;
       field        = FieldGain;
     end
-    if (reg_sel == RegA1Shadow) begin
+    if (access_q.target == RegA1Shadow) begin
       shadow_field = branch_shadow.a1;
       field        = FieldA1;
     end
-    if (reg_sel == RegA2Shadow) begin
+    if (access_q.target == RegA2Shadow) begin
       shadow_field = branch_shadow.a2;
       field        = FieldA2;
     end
-    if (reg_sel == RegOffset1Shadow) begin
+    if (access_q.target == RegOffset1Shadow) begin
       shadow_field = branch_shadow.offset1;
       field        = FieldOffset1;
     end
-    if (reg_sel == RegOffset2Shadow) begin
+    if (access_q.target == RegOffset2Shadow) begin
       shadow_field = branch_shadow.offset2;
       field        = FieldOffset2;
     end
   end
 
   // A write without a strobe in lanes 0 and 1 leaves the bank alone
-  assign bank_write.field = (write_done && (pstrb[1:0] != 2'b00)) ? field : FieldNone;
-  assign bank_write.value = (shadow_field & ~lane_mask) | (pwdata[15:0] & lane_mask);
+  assign bank_write.field = (write_done && (access_q.strobe != 2'b00)) ? field : FieldNone;
+  assign bank_write.value = (shadow_field & ~lane_mask) | (access_q.data & lane_mask);
 
   hds_regs_bank #(
       .CAL    (CAL),
@@ -337,16 +349,16 @@ module hds_regs
   hds_regs_status_t status_lanes;
   hds_regs_status_t status_data;
 
-  assign status_lanes = hds_regs_status_t'({pstrb[1], {8{pstrb[0]}}});
-  assign status_data  = hds_regs_status_t'(pwdata[StatusWidth-1:0]);
+  assign status_lanes = hds_regs_status_t'({access_q.strobe[1], {8{access_q.strobe[0]}}});
+  assign status_data  = hds_regs_status_t'(access_q.data[StatusWidth-1:0]);
 
   always_comb begin
     status_clear = '0;
     int_enable_d = int_enable_q;
-    if (write_done && (reg_sel == RegStatus)) begin
+    if (write_done && (access_q.target == RegStatus)) begin
       status_clear = status_data & status_lanes;
     end
-    if (write_done && (reg_sel == RegIntEn)) begin
+    if (write_done && (access_q.target == RegIntEn)) begin
       int_enable_d = (int_enable_q & ~status_lanes) | (status_data & status_lanes);
     end
   end
@@ -369,72 +381,80 @@ module hds_regs
   // ==========================================================================
   // Read data
   // ==========================================================================
-  logic [ApbDataWidth-1:0] read_value;
-  logic [    SumWidth-1:0] sum_word;
+  localparam int unsigned WordCount = 2 ** WordWidth;
+  localparam int unsigned SumCount = 9;
+  localparam int unsigned SumIndexWidth = $clog2(SumCount);
 
+  logic [ ApbDataWidth-1:0]                   read_value;
+  logic [    WordCount-1:0][ApbDataWidth-1:0] read_words;
+  logic [    WordWidth-1:0]                   read_word;
+  logic [  SumIndexWidth:0]                   sum_offset;
+  logic [SumIndexWidth-1:0]                   sum_select;
+  logic [     SumCount-1:0][    SumWidth-1:0] sum_words;
+
+  assign sum_words[0] = cal_regs_sums.r11;
+  assign sum_words[1] = cal_regs_sums.r22;
+  assign sum_words[2] = cal_regs_sums.r12_re;
+  assign sum_words[3] = cal_regs_sums.r12_im;
+  assign sum_words[4] = cal_regs_sums.p1_re;
+  assign sum_words[5] = cal_regs_sums.p1_im;
+  assign sum_words[6] = cal_regs_sums.p2_re;
+  assign sum_words[7] = cal_regs_sums.p2_im;
+  assign sum_words[8] = cal_regs_sums.eyy;
+
+  // Every word of the map is formed from registers alone, so the address
+  // arrives only at the final select
   always_comb begin
-    case (sum_index)
-      4'd0:    sum_word = cal_regs_sums.r11;
-      4'd1:    sum_word = cal_regs_sums.r22;
-      4'd2:    sum_word = cal_regs_sums.r12_re;
-      4'd3:    sum_word = cal_regs_sums.r12_im;
-      4'd4:    sum_word = cal_regs_sums.p1_re;
-      4'd5:    sum_word = cal_regs_sums.p1_im;
-      4'd6:    sum_word = cal_regs_sums.p2_re;
-      4'd7:    sum_word = cal_regs_sums.p2_im;
-      4'd8:    sum_word = cal_regs_sums.eyy;
-      default: sum_word = '0;
-    endcase
-  end
-
-  always_comb begin
-    read_value = '0;
-    case (reg_sel)
-      RegId:            read_value = IdValue;
-      RegVersion:       read_value = VersionValue;
-      RegBuild:         read_value = BuildValue;
-      RegCtrl:          read_value = 32'({cal_enable_q, enable_q});
-      RegStatus:        read_value = 32'(status_q);
-      RegIntEn:         read_value = 32'(int_enable_q);
-      RegBankStatus:    read_value = 32'(bank_status);
-      RegGainShadow:    read_value = 32'(gain_shadow.gain);
-      RegGainActive:    read_value = 32'(gain_active.gain);
-      RegA1Shadow:      read_value = 32'(branch_shadow.a1);
-      RegA2Shadow:      read_value = 32'(branch_shadow.a2);
-      RegOffset1Shadow: read_value = 32'(branch_shadow.offset1);
-      RegOffset2Shadow: read_value = 32'(branch_shadow.offset2);
-      RegA1Active:      read_value = 32'(branch_active.a1);
-      RegA2Active:      read_value = 32'(branch_active.a2);
-      RegOffset1Active: read_value = 32'(branch_active.offset1);
-      RegOffset2Active: read_value = 32'(branch_active.offset2);
-      RegCalCfg:        read_value = 32'({step_q, delay_q});
-      RegCalQmin:       read_value = 32'(min_quality_q);
-      RegCalNom:        read_value = 32'(nominal_q);
-      RegCalQuality:    read_value = 32'({cal_regs_result.reason, cal_regs_result.quality});
-      RegCalGain1: begin
-        read_value = {cal_regs_result.gain1_angle, cal_regs_result.gain1_mag};
-      end
-      RegCalGain2: begin
-        read_value = {cal_regs_result.gain2_angle, cal_regs_result.gain2_mag};
-      end
-      RegCalCount: begin
-        read_value = {cal_regs_result.refused, cal_regs_result.accepted};
-      end
-      RegSum: begin
-        if (sum_high) begin
-          read_value = 32'(sum_word[SumWidth-1:ApbDataWidth]);
-        end else begin
-          read_value = sum_word[ApbDataWidth-1:0];
-        end
-      end
-      RegNone:          read_value = '0;
-      default:          read_value = '0;
-    endcase
-
-    // Calibration registers read as zero without calibration
-    if (!CAL && (cal_setting || (reg_sel == RegCalQuality) || (reg_sel == RegCalGain1) ||
-                 (reg_sel == RegCalGain2) || (reg_sel == RegCalCount) || (reg_sel == RegSum))) begin
+    for (int unsigned word = 0; word < WordCount; word++) begin
+      read_word  = WordWidth'(word);
       read_value = '0;
+      sum_offset = (SumIndexWidth + 1)'(read_word - SumWordFirst);
+      sum_select = sum_offset[SumIndexWidth:1];
+      case (hds_regs_reg_e'(read_word))
+        RegId:            read_value = IdValue;
+        RegVersion:       read_value = VersionValue;
+        RegBuild:         read_value = BuildValue;
+        RegCtrl:          read_value = 32'({cal_enable_q, enable_q});
+        RegStatus:        read_value = 32'(status_q);
+        RegIntEn:         read_value = 32'(int_enable_q);
+        RegBankStatus:    read_value = 32'(bank_status);
+        RegGainShadow:    read_value = 32'(gain_shadow.gain);
+        RegGainActive:    read_value = 32'(gain_active.gain);
+        RegA1Shadow:      read_value = 32'(branch_shadow.a1);
+        RegA2Shadow:      read_value = 32'(branch_shadow.a2);
+        RegOffset1Shadow: read_value = 32'(branch_shadow.offset1);
+        RegOffset2Shadow: read_value = 32'(branch_shadow.offset2);
+        RegA1Active:      read_value = 32'(branch_active.a1);
+        RegA2Active:      read_value = 32'(branch_active.a2);
+        RegOffset1Active: read_value = 32'(branch_active.offset1);
+        RegOffset2Active: read_value = 32'(branch_active.offset2);
+        RegCalCfg:        read_value = CAL ? 32'({step_q, delay_q}) : '0;
+        RegCalQmin:       read_value = CAL ? 32'(min_quality_q) : '0;
+        RegCalNom:        read_value = CAL ? 32'(nominal_q) : '0;
+        RegCalQuality: begin
+          read_value = CAL ? 32'({cal_regs_result.reason, cal_regs_result.quality}) : '0;
+        end
+        RegCalGain1: begin
+          read_value = CAL ? {cal_regs_result.gain1_angle, cal_regs_result.gain1_mag} : '0;
+        end
+        RegCalGain2: begin
+          read_value = CAL ? {cal_regs_result.gain2_angle, cal_regs_result.gain2_mag} : '0;
+        end
+        RegCalCount: begin
+          read_value = CAL ? {cal_regs_result.refused, cal_regs_result.accepted} : '0;
+        end
+        default: begin
+          // Block sums, LO word first
+          if (CAL && (read_word >= SumWordFirst) && (read_word <= SumWordLast)) begin
+            if (sum_offset[0]) begin
+              read_value = 32'(sum_words[sum_select][SumWidth-1:ApbDataWidth]);
+            end else begin
+              read_value = sum_words[sum_select][ApbDataWidth-1:0];
+            end
+          end
+        end
+      endcase
+      read_words[word] = read_value;
     end
   end
 
@@ -444,6 +464,7 @@ module hds_regs
   logic                    static_error;
   logic                    hold;
   logic                    zero_error;
+  logic [  CoeffWidth-1:0] setup_lane_mask;
   logic [    AmpWidth-1:0] amplitude_next;
   logic [    AmpWidth-1:0] amplitude_merged;
   logic                    pready_d;
@@ -451,7 +472,7 @@ module hds_regs
   logic [ApbDataWidth-1:0] prdata_d;
 
   always_comb begin
-    static_error = (reg_sel == RegNone);
+    static_error = !reg_mapped;
     if (pwrite) begin
       if (read_only) begin
         static_error = 1'b1;
@@ -472,13 +493,18 @@ module hds_regs
   assign hold = pwrite && !static_error &&
                 ((bank_target_gain && gain_closed_next) || (branch_field && branch_closed_next));
 
+  assign setup_lane_mask = {{8{pstrb[1]}}, {8{pstrb[0]}}};
   assign amplitude_next = (reg_sel == RegA1Shadow) ? a1_next : a2_next;
-  assign amplitude_merged = (amplitude_next & ~lane_mask) | (pwdata[15:0] & lane_mask);
+  assign amplitude_merged = (amplitude_next & ~setup_lane_mask) |
+                            (pwdata[AmpWidth-1:0] & setup_lane_mask);
   assign zero_error = pwrite && amplitude_field && (amplitude_merged == '0);
 
   assign pready_d = transfer_next && !hold;
   assign pslverr_d = pready_d && (static_error || zero_error);
-  assign prdata_d = (pready_d && !pwrite && !static_error) ? read_value : '0;
+
+  // Reads are never held, and an unmapped word in range already reads zero,
+  // so the read data needs neither the hold nor the full error decode
+  assign prdata_d = (transfer_next && !pwrite && reg_in_range) ? read_words[reg_word] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -45,34 +45,40 @@ package hds_regs_pkg;
   // --------------------------------------------------------------------------
   // Decoded register
   // --------------------------------------------------------------------------
-  typedef enum logic [4:0] {
-    RegNone,
-    RegId,
-    RegVersion,
-    RegBuild,
-    RegCtrl,
-    RegStatus,
-    RegIntEn,
-    RegBankStatus,
-    RegGainShadow,
-    RegGainActive,
-    RegA1Shadow,
-    RegA2Shadow,
-    RegOffset1Shadow,
-    RegOffset2Shadow,
-    RegA1Active,
-    RegA2Active,
-    RegOffset1Active,
-    RegOffset2Active,
-    RegCalCfg,
-    RegCalQmin,
-    RegCalNom,
-    RegCalQuality,
-    RegCalGain1,
-    RegCalGain2,
-    RegCalCount,
-    RegSum
+  // A register is named by its word, paddr[7:2], so the decode is the address
+  // itself. The block sums fill the words from SumWordFirst to SumWordLast.
+  localparam int unsigned WordLsb = 2;
+  localparam int unsigned WordWidth = 6;
+
+  typedef enum logic [WordWidth-1:0] {
+    RegId            = AddrId[WordLsb+:WordWidth],
+    RegVersion       = AddrVersion[WordLsb+:WordWidth],
+    RegBuild         = AddrBuild[WordLsb+:WordWidth],
+    RegCtrl          = AddrCtrl[WordLsb+:WordWidth],
+    RegStatus        = AddrStatus[WordLsb+:WordWidth],
+    RegIntEn         = AddrIntEn[WordLsb+:WordWidth],
+    RegBankStatus    = AddrBankStatus[WordLsb+:WordWidth],
+    RegGainShadow    = AddrGainShadow[WordLsb+:WordWidth],
+    RegGainActive    = AddrGainActive[WordLsb+:WordWidth],
+    RegA1Shadow      = AddrA1Shadow[WordLsb+:WordWidth],
+    RegA2Shadow      = AddrA2Shadow[WordLsb+:WordWidth],
+    RegOffset1Shadow = AddrOffset1Shadow[WordLsb+:WordWidth],
+    RegOffset2Shadow = AddrOffset2Shadow[WordLsb+:WordWidth],
+    RegA1Active      = AddrA1Active[WordLsb+:WordWidth],
+    RegA2Active      = AddrA2Active[WordLsb+:WordWidth],
+    RegOffset1Active = AddrOffset1Active[WordLsb+:WordWidth],
+    RegOffset2Active = AddrOffset2Active[WordLsb+:WordWidth],
+    RegCalCfg        = AddrCalCfg[WordLsb+:WordWidth],
+    RegCalQmin       = AddrCalQmin[WordLsb+:WordWidth],
+    RegCalNom        = AddrCalNom[WordLsb+:WordWidth],
+    RegCalQuality    = AddrCalQuality[WordLsb+:WordWidth],
+    RegCalGain1      = AddrCalGain1[WordLsb+:WordWidth],
+    RegCalGain2      = AddrCalGain2[WordLsb+:WordWidth],
+    RegCalCount      = AddrCalCount[WordLsb+:WordWidth]
   } hds_regs_reg_e;
+
+  localparam logic [WordWidth-1:0] SumWordFirst = AddrSumFirst[WordLsb+:WordWidth];
+  localparam logic [WordWidth-1:0] SumWordLast = AddrSumLast[WordLsb+:WordWidth];
 
   // --------------------------------------------------------------------------
   // Register fields
@@ -114,6 +120,16 @@ package hds_regs_pkg;
   localparam logic [StepWidth-1:0] ResetStep = 3'd1;
   localparam logic [15:0] ResetQmin = 16'hFD71;  // 0.99
   localparam logic [AmpWidth-1:0] ResetNominal = 16'h4000;  // 0.5
+
+  // --------------------------------------------------------------------------
+  // APB transfer captured in the setup phase
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic                  write;
+    hds_regs_reg_e         target;
+    logic [1:0]            strobe;
+    logic [CoeffWidth-1:0] data;
+  } hds_regs_access_t;
 
   // --------------------------------------------------------------------------
   // Bank write from the APB side

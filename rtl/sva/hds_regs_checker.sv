@@ -34,6 +34,8 @@ module hds_regs_checker
     input hds_cal_config_t                          regs_cal_config,
     input logic                                     irq,
     input hds_regs_reg_e                            reg_sel,
+    input logic                                     reg_mapped,
+    input hds_regs_access_t                         access_q,
     input hds_regs_status_t                         status_q,
     input hds_regs_status_t                         int_enable_q,
     input hds_regs_bank_status_t                    bank_status,
@@ -54,17 +56,15 @@ module hds_regs_checker
   logic done;
   logic gain_target;
   logic branch_target;
-  logic branch_amplitude_target;
   logic calibrating;
   logic enable_change;
 
   assign setup = psel && !penable;
   assign access = psel && penable;
   assign done = access && pready;
-  assign gain_target = (reg_sel == RegGainShadow);
-  assign branch_amplitude_target = (reg_sel == RegA1Shadow) || (reg_sel == RegA2Shadow);
-  assign branch_target           = branch_amplitude_target ||
-                                   (reg_sel == RegOffset1Shadow) || (reg_sel == RegOffset2Shadow);
+  assign gain_target = reg_mapped && (reg_sel == RegGainShadow);
+  assign branch_target = reg_mapped &&
+      (reg_sel inside {RegA1Shadow, RegA2Shadow, RegOffset1Shadow, RegOffset2Shadow});
   assign calibrating = cal_enable_d;
   assign enable_change = (cal_enable_d != cal_enable_q);
 
@@ -125,7 +125,13 @@ module hds_regs_checker
       setup && !(pwrite && (gain_target || branch_target)) |=> pready);
 
   a_apb_unmapped_error :
-  assert property (@(posedge clk) disable iff (!rst_n) done && (reg_sel == RegNone) |-> pslverr);
+  assert property (@(posedge clk) disable iff (!rst_n) done && !reg_mapped |-> pslverr);
+
+  // Writes land from the copy taken in the setup phase, which must match the bus
+  a_apb_access_captured :
+  assert property (@(posedge clk) disable iff (!rst_n) access |->
+      access_q.write == pwrite && access_q.target == reg_sel &&
+      access_q.strobe == pstrb[1:0] && access_q.data == pwdata[CoeffWidth-1:0]);
 
   a_apb_cal_owned_error :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -238,7 +244,8 @@ module hds_regs_checker
         {regs_cal_config.delay, regs_cal_config.step,
                                   regs_cal_config.min_quality, regs_cal_config.nominal}
     ) |-> $past(
-        done && pwrite && !pslverr && (reg_sel inside {RegCalCfg, RegCalQmin, RegCalNom})
+        done && pwrite && !pslverr && reg_mapped &&
+        (reg_sel inside {RegCalCfg, RegCalQmin, RegCalNom})
     ));
   end else begin : g_no_cal
     a_cal_config_build :
