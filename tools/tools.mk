@@ -6,7 +6,7 @@
 # failed assertion. $(1) file lists, $(2) other sources, $(3) top, $(4) seed,
 # $(5) parameters as NAME=VALUE, $(6) plusargs
 SIM_BIN ?= poppy
-sim_run = $(SIM_BIN) sim $(foreach f,$(1),-f $(f)) $(2) --top $(3) --seed $(4) \
+sim_run = $(SIM_BIN) sim --timescale 1ns/1ps $(foreach f,$(1),-f $(f)) $(2) --top $(3) --seed $(4) \
           $(foreach p,$(5),-G $(p)) $(6)
 
 # Random initial state of the design's two-state variables
@@ -27,3 +27,27 @@ elab_run = $(SYN_BIN) lint --top $(2) --rules chip --no-latches $(SRAM_OURS) -f 
 tools-check:
 	@command -v $(SIM_BIN) >/dev/null || { echo "missing simulator: $(SIM_BIN)" >&2; exit 1; }
 	@command -v $(SYN_BIN) >/dev/null || { echo "missing synthesis tool: $(SYN_BIN)" >&2; exit 1; }
+
+# ============================================================================
+# Synthesis
+# ============================================================================
+# One build at one corner with tools/synth.tcl. $(1) file list, $(2) top,
+# $(3) parameters as NAME=VALUE, $(4) constraints, $(5) result folder. The
+# libraries, LEF files, barred cells, reset, macro count and units come from
+# SYN_LIBS, SYN_LEFS, SYN_DONT_USE, SYN_RESET, SYN_MACROS and SYN_UNITS. The
+# run fails unless the estimate of the layout (FLOW-040) meets the clock.
+SYN_THREADS ?= $(shell nproc)
+
+synth_run = \
+  test -n "$(PDK_ROOT)" || { echo "synthesis: PDK_ROOT is not set" >&2; exit 1; }; \
+  rm -rf $(5)/reports $(5)/$(2).v $(5)/synth.log && mkdir -p $(5) && \
+  $(SYN_BIN) tools/synth.tcl top $(2) filelist $(1) sdc $(4) out $(5) threads $(SYN_THREADS) \
+    $(foreach f,$(SYN_LIBS),lib $(f)) $(foreach f,$(SYN_LEFS),lef $(f)) \
+    $(foreach p,$(3),param $(p)) $(foreach c,$(SYN_DONT_USE),dont_use $(c)) \
+    $(foreach r,$(SYN_RESET),reset $(r)) $(foreach u,$(SYN_UNITS),units $(u)) \
+    $(if $(SYN_MACROS),macros $(SYN_MACROS)) \
+    > $(5)/synth.log 2>&1 || { tail -n 20 $(5)/synth.log >&2; exit 1; }; \
+  grep -h 'FLOW-04[02]' $(5)/synth.log; \
+  cat $(5)/reports/units.txt; \
+  grep -q 'FLOW-040.* is met ' $(5)/synth.log || \
+    { echo "synthesis: the clock is missed" >&2; exit 1; }
