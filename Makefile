@@ -96,3 +96,16 @@ test:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+# Default build at the slow corner. Results go to SYN_DIR.
+include syn/synth.mk
+
+SYN_DIR ?= $(BUILD_DIR)/synth
+
+.PHONY: synth
+
+synth:
+	$(call synth_run,$(RTL_F_default),$(SYN_TOP),$(PARAMS_default),$(SYN_SDC),$(SYN_DIR))
