@@ -199,8 +199,8 @@ below. The calibration unit defines the values.
 Register      Bits   Field        Content
 ============  =====  ===========  ==============================================
 CAL_QUALITY   15:0   QUALITY      fit quality of the last solved block, UQ0.16
-CAL_QUALITY   17:16  REASON       last refusal: 0 none, 1 quality, 2 singular,
-                                  3 energy
+CAL_QUALITY   17:16  REASON       reason of the last refusal (0 none, 1 quality,
+                                  2 singular, 3 energy)
 CAL_GAIN1     15:0   MAG          magnitude of G1
 CAL_GAIN1     31:16  ANGLE        angle of G1, turns
 CAL_GAIN2     15:0   MAG          magnitude of G2
@@ -211,10 +211,19 @@ CAL_COUNT     31:16  REFUSED      refused blocks
 
 The nine 48-bit block sums of the last completed block are read as two words
 each. The LO word holds bits 31:0 and bits 15:0 of the HI word hold bits
-47:32. Bits 31:16 of the HI word read as zero, so software sign-extends from
-bit 47 for the signed sums. The two words are not latched together. A block
-sum changes only at the end of a block, once in about 4,096 cycles, so a pair
-of reads made soon after CAL_ACCEPT or CAL_REFUSE is set is consistent.
+47:32. Bits 31:16 of the HI word read as zero, and software sign-extends from
+bit 47 for the signed sums.
+
+Reading the LO word first latches the two words of a sum together. A read of
+a LO word also copies bits 47:32 of the same sum, as they were in that read's
+setup phase, into a holding register, and records which sum they belong to.
+A read of a HI word returns the holding register when the most recent LO read
+since reset was of the same sum. Otherwise it returns bits 47:32 of the sum as
+they are in its own setup phase. Reads of other registers, reads of HI words
+and writes leave the holding register unchanged, and reset empties it. A LO
+read followed by a HI read of the same sum therefore returns the 48 bits of
+one block, even if a block ends or other registers are read between the two
+reads, as long as no LO word of another sum is read between them.
 
 APB transfers
 -------------
@@ -226,12 +235,28 @@ the next cycle. While ``rst_n`` is low ``pready`` is low and no transfer
 completes. ``pprot`` is ignored.
 
 A read returns the register contents as they were in the setup phase, that is,
-after the edge that precedes the setup cycle. Writes honour ``pstrb``. A byte
-lane whose strobe is low keeps its old value, and a W1C or W1S bit in such a
-lane is not written. A write with ``pstrb`` zero changes nothing and ends
-without error, unless one of the errors below applies. A write to a shadow
-register with neither lane 0 nor lane 1 strobed does not land, so it starts no
-preparation, but it is held like any other write while its bank is closed.
+after the edge that precedes the setup cycle.
+
+Writes honour ``pstrb``, and a byte lane whose strobe is low writes nothing.
+Its bits keep their old values, a W1C or W1S bit in it is not written, and its
+data takes no part in the error checks below. A write that strobes no lane
+holding a writable bit therefore changes nothing, and it ends without error
+unless it meets an error that the table below gives for any ``pstrb``. Three
+cases follow from this rule.
+
+* In a build without calibration, a write to CTRL whose lane 0 is not strobed
+  does not write a one to CAL_EN, so it ends without error and changes
+  nothing.
+* With CAL_EN clear, a write to A1_SHADOW or A2_SHADOW that strobes only lanes
+  2 and 3 ends without error, changes nothing and starts no preparation.
+* With CAL_EN clear, a write to A1_SHADOW or A2_SHADOW with ``pstrb`` zero
+  ends without error, changes nothing and starts no preparation.
+
+In the last two cases the write leaves PREPARING and BRANCH_READY as they
+were, so it cannot cause a frame strobe to be missed. A shadow write that
+strobes neither lane 0 nor lane 1 is still held like any other write while its
+bank is closed. While CAL_EN is set, such a write to a branch shadow register
+still ends in error, as the table below gives.
 
 Errors
 ~~~~~~
@@ -246,7 +271,7 @@ Read or write of an unmapped address                     any ``pstrb``
 Write to a read-only register                            any ``pstrb``, any data
 Write to A1_SHADOW or A2_SHADOW that would leave zero    value after merging lanes
 Write to A1, A2, OFFSET1 or OFFSET2 shadow with CAL_EN   any ``pstrb``, any data
-Write of one to CTRL.CAL_EN in a build without it        lane 0 strobed
+Write of one to CTRL.CAL_EN in a build without it        only with lane 0 strobed
 Write to CAL_CFG, CAL_QMIN, CAL_NOM without calibration  any ``pstrb``, any data
 =======================================================  ==========================
 
@@ -315,13 +340,13 @@ next frame strobe.
 The strobe sees every APB write that completes at edge s, as if the write came
 first:
 
-* the armed state, CAL_EN and the shadows are taken after that write;
-* a write that lands in the gain shadow, offset1 or offset2 at edge s is
-  published by the swap;
-* a write that lands in a1 or a2 at edge s starts preparation, so the branch
-  shadow is not ready for that strobe;
-* a write that changes CAL_EN at edge s reloads the branch shadow, so the
-  branch shadow is not ready for that strobe.
+* The armed state, CAL_EN and the shadows are taken after that write.
+* A write that lands in the gain shadow, offset1 or offset2 at edge s is
+  published by the swap.
+* A write that lands in a1 or a2 at edge s starts preparation, and the branch
+  shadow is not ready for that strobe.
+* A write that changes CAL_EN at edge s reloads the branch shadow, which is
+  then not ready for that strobe either.
 
 The branch shadow is otherwise ready for the strobe when BRANCH_READY was
 high in the cycle that ends at edge s. After an APB write to a1 or a2 at edge
@@ -352,16 +377,16 @@ at edge s + 1. The old active copy, now the shadow, is still read by the slots
 that entered up to edge s + 1, and the last of them reaches the outputs no
 later than edge s + 1 + L. The bank is therefore closed from edge s to edge
 s + L + 2. At edge s + L + 2 the shadow is reloaded with a copy of the new
-active set (every field, derived constants included) and the bank opens. For the default build
-(L = 119) the reload is at edge s + 121, and for the phase-only build
-(L = 100) at edge s + 102.
+active set (every field, derived constants included) and the bank opens. For
+the default build (L = 119) the reload is at edge s + 121, and for the
+phase-only build (L = 100) at edge s + 102.
 
 While a bank is closed:
 
-* its shadow is not ready and GAIN_CLOSED or BRANCH_CLOSED is high;
-* no further swap of it takes place (an armed strobe that needs it sets MISSED);
-* an APB write to its shadow registers is held with ``pready`` low;
-* for the branch bank, ``regs_cal_update_ready`` is low.
+* Its shadow is not ready, and GAIN_CLOSED or BRANCH_CLOSED is high.
+* No further swap of it takes place. An armed strobe that needs it sets MISSED.
+* An APB write to its shadow registers is held with ``pready`` low.
+* For the branch bank, ``regs_cal_update_ready`` is low.
 
 A held write completes and lands at edge s + L + 3 at the earliest, on top of
 the reloaded copy. A write whose access phase falls in the cycle that ends at
@@ -395,12 +420,12 @@ Changing the calibration enable
 A write that changes CAL_EN (either way) at edge e does the following at
 edge e:
 
-* the branch shadow is reloaded from the active copy, unless the branch bank
-  is closed, in which case the closure's own reload does it;
-* a preparation in progress is abandoned and PREPARING clears;
-* a pending update is discarded, CAL_PENDING clears and no branch swap
-  follows;
-* an update accepted at edge e is discarded.
+* The branch shadow is reloaded from the active copy. If the branch bank is
+  closed, the closure's own reload does this instead.
+* A preparation in progress is abandoned and PREPARING clears.
+* A pending update is discarded, CAL_PENDING clears and no branch swap
+  follows.
+* An update accepted at edge e is discarded.
 
 An update whose commit was decided at edge e - 1 or earlier still swaps. After
 CAL_EN is cleared, APB owns the four fields again, and its first write to them
@@ -422,13 +447,17 @@ Strobe and commit at edge s                         gain bank swaps if armed and
 Strobe and ARM write at edge s                      the strobe is armed
 Strobe and DISARM write at edge s                   the strobe is not armed, nothing swaps, no MISSED
 Strobe and gain or offset write at edge s           the write lands and the swap publishes it
-Strobe and a1 or a2 write at edge s                 CAL_EN 0: MISSED, stays armed. CAL_EN 1: the
-                                                    write ends in error and the gain bank swaps
-Strobe and CAL_EN set at edge s                     the calibration-enabled rule: gain bank only
-Strobe and CAL_EN cleared at edge s                 the calibration-disabled rule with the branch
-                                                    shadow not ready: MISSED, stays armed
-Strobe while the shadow prepares                    CAL_EN 0: MISSED, stays armed, and the first
-                                                    strobe after preparation swaps
+Strobe and a1 or a2 write at edge s                 with CAL_EN clear the strobe sets MISSED and
+                                                    stays armed, and with CAL_EN set the write ends
+                                                    in error and the gain bank swaps
+Strobe and CAL_EN set at edge s                     the calibration-enabled rule applies, and only
+                                                    the gain bank swaps
+Strobe and CAL_EN cleared at edge s                 the calibration-disabled rule applies with the
+                                                    branch shadow not ready, so the strobe sets
+                                                    MISSED and stays armed
+Strobe while the shadow prepares                    with CAL_EN clear the strobe sets MISSED and
+                                                    stays armed, and the first strobe after
+                                                    preparation swaps
 Strobe while a bank that it needs is closed         MISSED, stays armed
 APB write to a shadow in the swap cycle             held, lands on the reloaded copy
 APB write held until the reload cycle               lands one edge after the reload

@@ -178,6 +178,8 @@ module hds_regs
   hds_regs_status_t                  status_clear;
   hds_regs_status_t                  int_enable_q;
   hds_regs_status_t                  int_enable_d;
+  hds_regs_status_t                  int_enable_next;
+  logic                              int_enable_write;
   logic                              irq_q;
   logic             [DelayWidth-1:0] delay_q;
   logic             [ StepWidth-1:0] step_q;
@@ -354,27 +356,33 @@ module hds_regs
 
   always_comb begin
     status_clear = '0;
-    int_enable_d = int_enable_q;
     if (write_done && (access_q.target == RegStatus)) begin
       status_clear = status_data & status_lanes;
-    end
-    if (write_done && (access_q.target == RegIntEn)) begin
-      int_enable_d = (int_enable_q & ~status_lanes) | (status_data & status_lanes);
     end
   end
 
   // A set in the same cycle as its clear wins
   assign status_d = (status_q & ~status_clear) | status_set;
 
+  assign int_enable_write = write_done && (access_q.target == RegIntEn);
+  assign int_enable_d = (int_enable_q & ~status_lanes) | (status_data & status_lanes);
+  assign int_enable_next = int_enable_write ? int_enable_d : int_enable_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      status_q     <= '0;
       int_enable_q <= '0;
-      irq_q        <= 1'b0;
-    end else begin
-      status_q     <= status_d;
+    end else if (int_enable_write) begin
       int_enable_q <= int_enable_d;
-      irq_q        <= |(status_d & int_enable_d);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_q <= '0;
+      irq_q    <= 1'b0;
+    end else begin
+      status_q <= status_d;
+      irq_q    <= |(status_d & int_enable_next);
     end
   end
 
@@ -384,6 +392,7 @@ module hds_regs
   localparam int unsigned WordCount = 2 ** WordWidth;
   localparam int unsigned SumCount = 9;
   localparam int unsigned SumIndexWidth = $clog2(SumCount);
+  localparam int unsigned SumHighWidth = SumWidth - ApbDataWidth;
 
   logic [ ApbDataWidth-1:0]                   read_value;
   logic [    WordCount-1:0][ApbDataWidth-1:0] read_words;
@@ -401,6 +410,44 @@ module hds_regs
   assign sum_words[6] = cal_regs_sums.p2_re;
   assign sum_words[7] = cal_regs_sums.p2_im;
   assign sum_words[8] = cal_regs_sums.eyy;
+
+  // High bits of the sum last read as a LO word
+  logic                     sum_low_word;
+  logic [SumIndexWidth-1:0] sum_low_index;
+  logic [ SumHighWidth-1:0] sum_low_high;
+  logic                     sum_capture;
+  logic                     sum_held_q;
+  logic [SumIndexWidth-1:0] sum_held_index_q;
+  logic [ SumHighWidth-1:0] sum_held_high_q;
+
+  // LO word under the address
+  always_comb begin
+    sum_low_word  = 1'b0;
+    sum_low_index = '0;
+    sum_low_high  = '0;
+    for (int unsigned sum = 0; sum < SumCount; sum++) begin
+      if (reg_word == SumWordFirst + WordWidth'(2 * sum)) begin
+        sum_low_word  = 1'b1;
+        sum_low_index = SumIndexWidth'(sum);
+        sum_low_high  = sum_words[sum][SumWidth-1:ApbDataWidth];
+      end
+    end
+  end
+
+  // Taken at the same edge as the LO word's read data
+  assign sum_capture = CAL && transfer_next && !pwrite && reg_in_range && sum_low_word;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_held_q       <= 1'b0;
+      sum_held_index_q <= '0;
+      sum_held_high_q  <= '0;
+    end else if (sum_capture) begin
+      sum_held_q       <= 1'b1;
+      sum_held_index_q <= sum_low_index;
+      sum_held_high_q  <= sum_low_high;
+    end
+  end
 
   // Every word of the map is formed from registers alone, so the address
   // arrives only at the final select
@@ -444,9 +491,11 @@ module hds_regs
           read_value = CAL ? {cal_regs_result.refused, cal_regs_result.accepted} : '0;
         end
         default: begin
-          // Block sums, LO word first
+          // Block sums, LO word first, HI word from the latch after a LO read of its sum
           if (CAL && (read_word >= SumWordFirst) && (read_word <= SumWordLast)) begin
-            if (sum_offset[0]) begin
+            if (sum_offset[0] && sum_held_q && (sum_held_index_q == sum_select)) begin
+              read_value = 32'(sum_held_high_q);
+            end else if (sum_offset[0]) begin
               read_value = 32'(sum_words[sum_select][SumWidth-1:ApbDataWidth]);
             end else begin
               read_value = sum_words[sum_select][ApbDataWidth-1:0];

@@ -119,7 +119,6 @@ module hds_regs_prep
   logic        [  ShiftWidth-1:0] shift2_d;
   logic        [  ShiftWidth-1:0] shift1_q;
   logic        [  ShiftWidth-1:0] shift2_q;
-  logic        [DivisorWidth-1:0] divisor1_q;
   logic        [DivisorWidth-1:0] divisor2_q;
   logic        [    AmpWidth-1:0] normalized1;
   logic        [    AmpWidth-1:0] normalized2;
@@ -157,7 +156,6 @@ module hds_regs_prep
       difference_q <= difference_d;
       shift1_q     <= shift1_d;
       shift2_q     <= shift2_d;
-      divisor1_q   <= {normalized1, 1'b0};
       divisor2_q   <= {normalized2, 1'b0};
     end
   end
@@ -258,7 +256,7 @@ module hds_regs_prep
   // ==========================================================================
   // Restoring divider, one quotient bit a cycle
   // ==========================================================================
-  logic [ DivisorWidth-1:0] divisor;
+  logic [ DivisorWidth-1:0] divisor_q;
   logic [ DivisorWidth-1:0] remainder_q;
   logic [ DivisorWidth-1:0] remainder_d;
   logic [   TrialWidth-1:0] shifted;
@@ -268,11 +266,18 @@ module hds_regs_prep
   logic [QuotientWidth-1:0] quotient_d;
   logic [QuotientWidth-1:0] recip1_q;
 
-  assign divisor      = (step_q < CountWidth'(QuotientWidth)) ? divisor1_q : divisor2_q;
+  // Divisor of the quotient in progress, the second taken as the first ends
+  always_ff @(posedge clk) begin
+    if (load) begin
+      divisor_q <= {normalized1, 1'b0};
+    end else if (running && first_quotient_done) begin
+      divisor_q <= divisor2_q;
+    end
+  end
 
   // Every dividend bit below the first 16 is one
   assign shifted      = {remainder_q, 1'b1};
-  assign trial        = shifted - {1'b0, divisor};
+  assign trial        = shifted - {1'b0, divisor_q};
   assign quotient_bit = !trial[TrialWidth-1];
   assign quotient_d   = {quotient_q[QuotientWidth-2:0], quotient_bit};
 

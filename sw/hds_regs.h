@@ -35,7 +35,8 @@
 #define HDS_CAL_GAIN2           0x078u
 #define HDS_CAL_COUNT           0x07Cu
 
-/* Block sums, two words each: LO is bits 31:0, HI bits 15:0 are bits 47:32 */
+/* Block sums, LO word bits 31:0 and HI word bits 47:32. Read LO first, which
+ * latches the HI word of the same sum. */
 #define HDS_SUM_R11_LO          0x080u
 #define HDS_SUM_R11_HI          0x084u
 #define HDS_SUM_R22_LO          0x088u

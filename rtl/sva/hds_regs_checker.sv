@@ -18,6 +18,7 @@ module hds_regs_checker
     input logic                  [ApbDataWidth-1:0] pwdata,
     input logic                  [             3:0] pstrb,
     input logic                                     pready,
+    input logic                  [ApbDataWidth-1:0] prdata,
     input logic                                     pslverr,
     input logic                                     frame_strobe,
     input logic                                     regs_in_enable,
@@ -32,6 +33,7 @@ module hds_regs_checker
     input logic                                     cal_regs_update_valid,
     input logic                                     regs_cal_update_ready,
     input hds_cal_config_t                          regs_cal_config,
+    input hds_cal_sums_t                            cal_regs_sums,
     input logic                                     irq,
     input hds_regs_reg_e                            reg_sel,
     input logic                                     reg_mapped,
@@ -49,7 +51,7 @@ module hds_regs_checker
 );
 
   // --------------------------------------------------------------------------
-  // Helpers
+  // Protocol phases and targets
   // --------------------------------------------------------------------------
   logic setup;
   logic access;
@@ -152,7 +154,7 @@ module hds_regs_checker
   ));
 
   // --------------------------------------------------------------------------
-  // Banks: the active copy is never written
+  // Active copies
   // --------------------------------------------------------------------------
   hds_gain_bank_t   gain_inactive;
   hds_branch_bank_t branch_inactive;
@@ -177,7 +179,7 @@ module hds_regs_checker
       bank_status.gain_ptr == regs_in_gain_ptr && bank_status.branch_ptr == regs_in_branch_ptr);
 
   // --------------------------------------------------------------------------
-  // Banks: a closed copy is never written before the last slot has left
+  // Closed copies
   // --------------------------------------------------------------------------
   a_gain_old_copy_kept :
   assert property (@(posedge clk) disable iff (!rst_n) $changed(
@@ -269,9 +271,10 @@ module hds_regs_checker
       regs_path_branch_bank[1].a1 != '0 && regs_path_branch_bank[1].a2 != '0);
 
   // --------------------------------------------------------------------------
-  // Swaps only on the allowed events. A swap decided at edge s changes the
-  // pointer at s + 1, which $changed sees at s + 2.
+  // Swap events
   // --------------------------------------------------------------------------
+  // A swap decided at edge s changes the pointer at s + 1, which $changed
+  // sees at s + 2.
   logic armed_seen;
 
   assign armed_seen = arm || (bank_status.armed && !disarm);
@@ -343,6 +346,85 @@ module hds_regs_checker
   ));
 
   // --------------------------------------------------------------------------
+  // Block sum pairs
+  // --------------------------------------------------------------------------
+  localparam int unsigned SumCount = 9;
+  localparam int unsigned SumIndexWidth = $clog2(SumCount);
+  localparam int unsigned SumHighWidth = SumWidth - ApbDataWidth;
+
+  logic [     SumCount-1:0][SumWidth-1:0] sum_values;
+  logic                                   sum_address;
+  logic                                   sum_high;
+  logic [SumIndexWidth-1:0]               sum_index;
+  logic [ SumHighWidth-1:0]               sum_live_high;
+  logic [ SumHighWidth-1:0]               sum_taken_high_q;
+  logic                                   low_seen_q;
+  logic [SumIndexWidth-1:0]               low_index_q;
+  logic [ SumHighWidth-1:0]               low_high_q;
+  logic                                   sum_held;
+
+  assign sum_values[0] = cal_regs_sums.r11;
+  assign sum_values[1] = cal_regs_sums.r22;
+  assign sum_values[2] = cal_regs_sums.r12_re;
+  assign sum_values[3] = cal_regs_sums.r12_im;
+  assign sum_values[4] = cal_regs_sums.p1_re;
+  assign sum_values[5] = cal_regs_sums.p1_im;
+  assign sum_values[6] = cal_regs_sums.p2_re;
+  assign sum_values[7] = cal_regs_sums.p2_im;
+  assign sum_values[8] = cal_regs_sums.eyy;
+
+  always_comb begin
+    sum_address   = 1'b0;
+    sum_high      = 1'b0;
+    sum_index     = '0;
+    sum_live_high = '0;
+    for (int unsigned word = 0; word < 2 * SumCount; word++) begin
+      if (paddr == AddrSumFirst + ApbAddrWidth'(4 * word)) begin
+        sum_address   = 1'b1;
+        sum_high      = (word % 2) == 1;
+        sum_index     = SumIndexWidth'(word / 2);
+        sum_live_high = CAL ? sum_values[word/2][SumWidth-1:ApbDataWidth] : '0;
+      end
+    end
+  end
+
+  // A read returns the contents of the cycle before it completes
+  always_ff @(posedge clk) begin
+    sum_taken_high_q <= sum_live_high;
+  end
+
+  // The last LO read since reset and the high bits of its sum
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      low_seen_q  <= 1'b0;
+      low_index_q <= '0;
+      low_high_q  <= '0;
+    end else if (done && !pwrite && sum_address && !sum_high) begin
+      low_seen_q  <= 1'b1;
+      low_index_q <= sum_index;
+      low_high_q  <= sum_taken_high_q;
+    end
+  end
+
+  assign sum_held = low_seen_q && (low_index_q == sum_index);
+
+  a_sum_high_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done && !pwrite && sum_address && sum_high && sum_held
+      |-> prdata == ApbDataWidth'(low_high_q));
+
+  a_sum_high_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done && !pwrite && sum_address && sum_high && !sum_held
+      |-> prdata == ApbDataWidth'(sum_taken_high_q));
+
+  if (!CAL) begin : g_no_cal_sums
+    a_sum_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        done && !pwrite && sum_address |-> prdata == '0);
+  end
+
+  // --------------------------------------------------------------------------
   // Interrupt and outputs
   // --------------------------------------------------------------------------
   a_irq_rule :
@@ -353,7 +435,6 @@ module hds_regs_checker
 
   a_enable_output :
   assert property (@(posedge clk) regs_in_enable == enable_q);
-
 
   // --------------------------------------------------------------------------
   // Cover points
@@ -384,6 +465,10 @@ module hds_regs_checker
   c_update_taken :
   cover property (@(posedge clk) disable iff (!rst_n)
       cal_regs_update_valid && regs_cal_update_ready);
+
+  c_sum_high_latched :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      done && !pwrite && sum_address && sum_high && sum_held && (low_high_q != sum_taken_high_q));
 
   c_update_discarded :
   cover property (@(posedge clk) disable iff (!rst_n)
