@@ -24,7 +24,7 @@ clk                     in     logic                      Clock
 rst_n                   in     logic                      Reset, active low, asynchronous
 fb_axis_tdata           in     logic [31:0]               Feedback, I in bits 15:0, Q in bits 31:16
 fb_axis_tvalid          in     logic                      Feedback valid
-fb_axis_tready          out    logic                      Feedback ready, equal to ``rst_n``
+fb_axis_tready          out    logic                      Feedback ready (see Feedback port)
 combine_cal_branch      in     hds_branch_out_t           Branch output register (the reference)
 regs_cal_config         in     hds_cal_config_t           enable, delay d, step k, min_quality, nominal
 regs_cal_branch_ptr     in     logic                      Active branch bank copy
@@ -45,11 +45,12 @@ high at edge n. The settings in ``regs_cal_config`` are read at every edge.
 Feedback port
 -------------
 
-``fb_axis_tready`` is ``rst_n`` itself, so it is high whenever the unit is out
-of reset, including the first cycle after reset. Beats accepted while
-calibration is disabled are discarded. The feedback I and Q are signed 16-bit
-numbers, ``fb_axis_tdata[15:0]`` and ``fb_axis_tdata[31:16]``, and the full
-range from -32768 to 32767 is used as it arrives.
+``fb_axis_tready`` is low in reset, rises at the first edge after reset and
+stays high until the next reset, whether calibration is enabled or not. Beats
+are therefore accepted from the second edge after reset on, and beats accepted
+while calibration is disabled are discarded. The feedback I and Q are signed
+16-bit numbers, ``fb_axis_tdata[15:0]`` and ``fb_axis_tdata[31:16]``, and the
+full range from -32768 to 32767 is used as it arrives.
 
 Alignment
 ---------
@@ -64,10 +65,11 @@ A pair is accumulated when the reference is valid (``valid`` of
 belongs to the current block (see below). A pair without a beat, or with an
 idle reference, adds nothing and does not count.
 
-The branch samples and their valid bit (57 bits) are written every cycle into
-a delay line of 256 words in a two-port RAM, whose contents are not reset. The
-fill count of the line restarts with every block and must pass d before a pair
-is taken, so no pair ever uses a word written before the block started.
+The branch samples and their valid bit (57 bits) are written into a delay
+line of 256 words in a two-port RAM in every cycle in which calibration is
+enabled. The contents of the line are not reset. The fill count of the line
+restarts with every block and must pass d before a pair is taken, so no pair
+ever uses a word written before the block started.
 
 Blocks
 ------
@@ -381,5 +383,8 @@ Outcome edge, energy                   f + 54
 Update taken                           first edge with valid and ready
 =====================================  =====================================
 
-The outcome edges are fixed by the solver's sequence and stay well inside the
+Each outcome has one edge, fixed by the solver's sequence and independent of
+the block's values. An energy refusal leaves at f + 54 whichever of r11, r22
+and e is zero, and a block whose fit is not positive is refused at f + 391
+like any other quality refusal. All four edges stay well inside the
 specification's limit of f + 1008.

@@ -76,9 +76,7 @@ out_q2             out    14     Branch 2 quadrature, signed
 irq                out    1      Interrupt, active high level
 =================  =====  =====  ===================================================
 
-Every output is driven from a register except ``fb_axis_tready``, which
-follows ``rst_n`` in builds with calibration so that the feedback port accepts
-from the first cycle after reset.
+Every output is driven from a register.
 
 Builds
 ======
@@ -158,10 +156,12 @@ only. Idle slots never set them.
 Feedback port
 -------------
 
-In builds with calibration, ``fb_axis_tready`` is high whenever ``rst_n`` is
-high, whether or not calibration is enabled. Beats that arrive while
-calibration is disabled are accepted and discarded, so enabling calibration
-never changes the delay of the feedback path. The feedback source must start
+In builds with calibration, ``fb_axis_tready`` is low in reset, rises at the
+first edge after reset and stays high until the next reset, whether or not
+calibration is enabled. Beats are therefore accepted from the second edge
+after reset on. Beats that arrive while calibration is disabled are accepted
+and discarded, so enabling calibration never changes the delay of the
+feedback path. The feedback source must start
 with an empty queue after reset. In builds without calibration
 ``fb_axis_tready`` is always low.
 

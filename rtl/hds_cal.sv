@@ -29,9 +29,20 @@ module hds_cal
   // --------------------------------------------------------------------------
   // Feedback port
   // --------------------------------------------------------------------------
-  // tready follows reset alone, so enabling calibration never changes the
-  // feedback path delay, and the first cycle after reset already accepts
-  assign fb_axis_tready = rst_n;
+  // tready is a flop that loads 1, so that rst_n reaches no output port. It
+  // does not follow the calibration enable, because a source that stalls
+  // while calibration is off would add its queue to the feedback delay.
+  logic ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign fb_axis_tready = ready_q;
 
   // --------------------------------------------------------------------------
   // Settings and restarts
@@ -51,8 +62,7 @@ module hds_cal
     end
   end
 
-  // The block is held empty while disabled and restarts when calibration is
-  // enabled or the delay changes
+  // Held empty while disabled, restarted on enable or a new delay
   assign delay_change = (regs_cal_config.delay != delay_q);
   assign block_clear  = !regs_cal_config.enable || !enable_q || delay_change;
 
@@ -77,6 +87,8 @@ module hds_cal
       .cal_align_reference  (cal_align_reference),
       .fb_axis_tdata        (fb_axis_tdata),
       .fb_axis_tvalid       (fb_axis_tvalid),
+      .fb_axis_tready       (ready_q),
+      .cal_align_enable     (regs_cal_config.enable),
       .cal_align_delay_now  (regs_cal_config.delay),
       .cal_align_delay      (delay_q),
       .cal_align_clear      (block_clear),

@@ -11,6 +11,8 @@ module hds_cal_align
     input  hds_cal_reference_t                  cal_align_reference,
     input  logic               [          31:0] fb_axis_tdata,
     input  logic                                fb_axis_tvalid,
+    input  logic                                fb_axis_tready,
+    input  logic                                cal_align_enable,       // setting seen at this edge
     input  logic               [DelayWidth-1:0] cal_align_delay_now,    // setting seen at this edge
     input  logic               [DelayWidth-1:0] cal_align_delay,        // setting in use
     input  logic                                cal_align_clear,
@@ -42,12 +44,12 @@ module hds_cal_align
 
   assign reference_s1 = '{valid: reference_valid_s1, branches: reference_branches_s1};
 
-  // fb_axis_tready is rst_n, so every beat seen here is accepted
+  // Accepted beats
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       feedback_valid_s[0] <= 1'b0;
     end else begin
-      feedback_valid_s[0] <= fb_axis_tvalid;
+      feedback_valid_s[0] <= fb_axis_tvalid && fb_axis_tready;
     end
   end
 
@@ -77,7 +79,9 @@ module hds_cal_align
   // --------------------------------------------------------------------------
   // The word written at edge t is read back at edge t + d, so the line
   // delays the input register by d + 1. d = 0 takes the bypass register
-  // instead, because the read would meet the write at one address.
+  // instead, because the read would meet the write at one address. Both
+  // ports idle while calibration is disabled. The fill count restarts on
+  // enabling, so no pair reads a word from before.
   logic               [ LineAddrWidth-1:0] write_address_q;
   logic               [ LineAddrWidth-1:0] read_address;
   logic                                    read_enable;
@@ -94,14 +98,14 @@ module hds_cal_align
   end
 
   assign read_address = write_address_q - cal_align_delay;
-  assign read_enable  = (cal_align_delay != '0);
+  assign read_enable  = cal_align_enable && (cal_align_delay != '0);
 
   hds_ram_2p #(
       .Depth(LineDepth),
       .Width(ReferenceWidth)
   ) u_line (
       .clk          (clk),
-      .write_enable (1'b1),
+      .write_enable (cal_align_enable),
       .write_address(write_address_q),
       .write_data   (reference_s1),
       .read_enable  (read_enable),
@@ -156,8 +160,11 @@ module hds_cal_align
     end
   end
 
+  // Held between pairs, so the correlator's multipliers stay still
   always_ff @(posedge clk) begin
-    align_corr_pair <= '{branches: line_out.branches, feedback: feedback_s[FeedbackStages]};
+    if (accumulate) begin
+      align_corr_pair <= '{branches: line_out.branches, feedback: feedback_s[FeedbackStages]};
+    end
   end
 
 endmodule

@@ -82,8 +82,16 @@ module hds_cal_cordic
 
   assign x_shifted    = x_q >>> step_q;
   assign y_shifted    = y_q >>> step_q;
-  assign atan_step    = angle_t'(AtanTurns20[step_q]);
   assign toward_minus = !y_q[VectorWidth-1];
+
+  // Angle of the next step, read a cycle ahead
+  always_ff @(posedge clk) begin
+    if (state_q == CordicIdle && solver_cordic_start) begin
+      atan_step <= angle_t'(AtanTurns20[0]);
+    end else if (state_q == CordicRun) begin
+      atan_step <= angle_t'(AtanTurns20[step_q+1'b1]);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (state_q == CordicIdle && solver_cordic_start) begin

@@ -127,11 +127,13 @@ package hds_cal_pkg;
     OpDivide,           // dst = a * 2^fraction / b with imm quotient bits
     OpCordic,           // dst = |(a, a + 1)|, angle register imm
     OpJumpNotPositive,  // pc = imm when a <= 0
+    OpMarkEmpty,        // energy test fails when a <= 0
+    OpJumpEmpty,        // pc = imm when a <= 0 or the energy test failed
     OpJumpFail,         // pc = imm when the quality test failed
-    OpJump,             // pc = imm
+    OpFailNotPositive,  // quality test fails when a <= 0
     OpFailNegative,     // quality test fails when a < 0
     OpQuality,          // quality = a limited to 16 bits
-    OpFitZero,          // quality = 0 and the test fails
+    OpFitZero,          // quality = 0 when a <= 0
     OpUpdate,           // next state from the targets in a and b
     OpFinish,           // accepted, or refused for quality
     OpRefuse            // refused with reason imm
@@ -179,11 +181,9 @@ package hds_cal_pkg;
   localparam source_t SourceNominal = 5'd26;
 
   // Program labels
-  localparam immediate_t PcFitZero = 8'd91;
-  localparam immediate_t PcCordic = 8'd92;
-  localparam immediate_t PcFinish = 8'd106;
-  localparam immediate_t PcRefuseEnergy = 8'd107;
-  localparam immediate_t PcRefuseSingular = 8'd108;
+  localparam immediate_t PcFinish = 8'd105;
+  localparam immediate_t PcRefuseEnergy = 8'd106;
+  localparam immediate_t PcRefuseSingular = 8'd107;
   localparam immediate_t RefuseEnergyCode = immediate_t'(RefuseEnergy);
   localparam immediate_t RefuseSingularCode = immediate_t'(RefuseSingular);
 
@@ -268,10 +268,11 @@ package hds_cal_pkg;
       7'd17: micro_op = shift(P2Im, sum_source(4'd7));
       7'd18: micro_op = shift(Eyy, sum_source(4'd8));
 
-      // Energies
-      7'd19: micro_op = control(OpJumpNotPositive, reg_source(R11), PcRefuseEnergy);
-      7'd20: micro_op = control(OpJumpNotPositive, reg_source(R22), PcRefuseEnergy);
-      7'd21: micro_op = control(OpJumpNotPositive, reg_source(Eyy), PcRefuseEnergy);
+      // Energies. All three are tested before the one exit, so an energy
+      // refusal leaves at the same edge whichever sum is zero.
+      7'd19: micro_op = control(OpMarkEmpty, reg_source(R11), '0);
+      7'd20: micro_op = control(OpMarkEmpty, reg_source(R22), '0);
+      7'd21: micro_op = control(OpJumpEmpty, reg_source(Eyy), PcRefuseEnergy);
 
       // det = r11 r22 - |r12|^2 in T1, refused unless det > floor(r11 r22 / 4096)
       7'd22: micro_op = binary(OpMultiply, T0, reg_source(R11), reg_source(R22));
@@ -336,7 +337,11 @@ package hds_cal_pkg;
       7'd71: micro_op = binary(OpAdd, T0, reg_source(T0), reg_source(T2));
       7'd72: micro_op = binary(OpMultiply, T2, reg_source(G2Im), reg_source(P2Im));
       7'd73: micro_op = binary(OpAdd, T0, reg_source(T0), reg_source(T2));
-      7'd74: micro_op = control(OpJumpNotPositive, reg_source(T0), PcFitZero);
+
+      // A fit that is not positive is refused for quality here and reported
+      // with quality zero at 90. It runs the whole quality sequence, so every
+      // quality refusal leaves at the same edge.
+      7'd74: micro_op = control(OpFailNotPositive, reg_source(T0), '0);
 
       // Quality: A and Eyy into [2^18, 2^19), Eyy from the whole sum. The
       // exponent then holds t with 2^16 Q = A 2^t / Eyy, and the block is
@@ -358,29 +363,28 @@ package hds_cal_pkg;
       7'd87: micro_op = set_shift(8'd17, ModeFromExponent);
       7'd88: micro_op = shift(T2, reg_source(T2));
       7'd89: micro_op = control(OpQuality, reg_source(T2), '0);
-      7'd90: micro_op = control(OpJump, '0, PcCordic);
-      7'd91: micro_op = control(OpFitZero, '0, '0);
+      7'd90: micro_op = control(OpFitZero, reg_source(T0), '0);
 
       // Magnitudes and angles, magnitudes to a common 16-bit scale
-      7'd92: micro_op = op_word(OpCordic, R11, reg_source(G1Re), '0, 8'd0, '0, ModeNone);
-      7'd93: micro_op = op_word(OpCordic, R22, reg_source(G2Re), '0, 8'd1, '0, ModeNone);
-      7'd94: micro_op = span(reg_source(R11), 1'b1);
-      7'd95: micro_op = span(reg_source(R22), 1'b0);
-      7'd96: micro_op = scale(8'd16, ModeNone);
-      7'd97: micro_op = shift(R11, reg_source(R11));
-      7'd98: micro_op = shift(R22, reg_source(R22));
-      7'd99: micro_op = control(OpJumpFail, '0, PcFinish);
+      7'd91: micro_op = op_word(OpCordic, R11, reg_source(G1Re), '0, 8'd0, '0, ModeNone);
+      7'd92: micro_op = op_word(OpCordic, R22, reg_source(G2Re), '0, 8'd1, '0, ModeNone);
+      7'd93: micro_op = span(reg_source(R11), 1'b1);
+      7'd94: micro_op = span(reg_source(R22), 1'b0);
+      7'd95: micro_op = scale(8'd16, ModeNone);
+      7'd96: micro_op = shift(R11, reg_source(R11));
+      7'd97: micro_op = shift(R22, reg_source(R22));
+      7'd98: micro_op = control(OpJumpFail, '0, PcFinish);
 
       // Targets NOM Mk 2^9 / (M1 + M2)
-      7'd100:  micro_op = binary(OpMultiply, T0, SourceNominal, reg_source(R11));
-      7'd101:  micro_op = binary(OpAdd, T2, reg_source(R11), reg_source(R22));
-      7'd102:  micro_op = divide(R12Re, T0, T2, 8'd25, 5'd9);
-      7'd103:  micro_op = binary(OpMultiply, T0, SourceNominal, reg_source(R22));
-      7'd104:  micro_op = divide(R12Im, T0, T2, 8'd25, 5'd9);
-      7'd105:  micro_op = binary(OpUpdate, R11, reg_source(R12Re), reg_source(R12Im));
-      7'd106:  micro_op = control(OpFinish, '0, '0);
-      7'd107:  micro_op = control(OpRefuse, '0, RefuseEnergyCode);
-      7'd108:  micro_op = control(OpRefuse, '0, RefuseSingularCode);
+      7'd99:   micro_op = binary(OpMultiply, T0, SourceNominal, reg_source(R11));
+      7'd100:  micro_op = binary(OpAdd, T2, reg_source(R11), reg_source(R22));
+      7'd101:  micro_op = divide(R12Re, T0, T2, 8'd25, 5'd9);
+      7'd102:  micro_op = binary(OpMultiply, T0, SourceNominal, reg_source(R22));
+      7'd103:  micro_op = divide(R12Im, T0, T2, 8'd25, 5'd9);
+      7'd104:  micro_op = binary(OpUpdate, R11, reg_source(R12Re), reg_source(R12Im));
+      7'd105:  micro_op = control(OpFinish, '0, '0);
+      7'd106:  micro_op = control(OpRefuse, '0, RefuseEnergyCode);
+      7'd107:  micro_op = control(OpRefuse, '0, RefuseSingularCode);
       default: micro_op = control(OpRefuse, '0, RefuseSingularCode);
     endcase
     return micro_op;

@@ -52,6 +52,8 @@ module hds_cal_solver
   executed_t                       word;
   logic                            op_done;
   logic                            jump;
+  logic                            not_positive;
+  logic                            empty_q;
   logic                            fail_q;
   logic                            idle;
   logic                            fetching;
@@ -156,15 +158,25 @@ module hds_cal_solver
   // Span, shift amount and exponent
   // ==========================================================================
   // The span is the number of bits below the sign that a group of values
-  // needs, found by OR-ing each value with its sign removed.
-  word_t                     span_q;
-  logic      [SpanWidth-1:0] span_bits;
-  amount_t                   shift_q;
-  amount_t                   scale_amount;
-  amount_t                   clamped_amount;
-  amount_t                   exponent_amount;
-  exponent_t                 exponent_q;
-  exponent_t                 exponent_relative;
+  // needs, found by OR-ing each value with its sign removed. Shift amounts
+  // are kept as a direction and a magnitude, so the shifter needs no negate.
+  localparam int unsigned MagnitudeWidth = ShiftAmountWidth - 1;
+
+  typedef logic [MagnitudeWidth-1:0] magnitude_t;
+
+  word_t                             span_q;
+  logic       [       SpanWidth-1:0] span_bits;
+  logic                              shift_left_q;
+  magnitude_t                        shift_amount_q;
+  logic       [ShiftAmountWidth-1:0] scale_right;
+  magnitude_t                        scale_left;
+  exponent_t                         exponent_q;
+  logic       [   ExponentWidth-1:0] exponent_relative;
+  magnitude_t                        exponent_inverse;
+  logic                              exponent_below;
+  logic                              exponent_above;
+  logic                              exponent_add_q;
+  logic                              exponent_subtract_q;
 
   always_comb begin
     span_bits = '0;
@@ -175,21 +187,19 @@ module hds_cal_solver
     end
   end
 
-  assign scale_amount = amount_t'(span_bits) - amount_t'(word.imm);
-  assign clamped_amount = (scale_amount < 0) ? amount_t'(0) : scale_amount;
-  assign exponent_relative = exponent_t'(word.imm) - exponent_q;
+  assign scale_right = $unsigned(amount_t'(span_bits) - amount_t'(word.imm));
+  assign scale_left = magnitude_t'(amount_t'(word.imm) - amount_t'(span_bits));
+  assign exponent_relative = $unsigned(exponent_t'(word.imm) - exponent_q);
+  assign exponent_inverse = magnitude_t'(exponent_q - exponent_t'(word.imm));
 
   // Left shifts from the exponent stop at 32, which keeps every quality
-  // comparison exact because the operands lie below 2^19
-  always_comb begin
-    if (exponent_relative < -exponent_t'(32)) begin
-      exponent_amount = -amount_t'(32);
-    end else if (exponent_relative > exponent_t'(63)) begin
-      exponent_amount = amount_t'(63);
-    end else begin
-      exponent_amount = amount_t'(exponent_relative);
-    end
-  end
+  // comparison exact because the operands lie below 2^19, and right shifts
+  // stop at 63. Both limits are read from the bits of the difference rather
+  // than by a compare behind the subtract.
+  assign exponent_below = exponent_relative[ExponentWidth-1] &&
+      !(&exponent_relative[ExponentWidth-2:5]);
+  assign exponent_above = !exponent_relative[ExponentWidth-1] &&
+      (|exponent_relative[ExponentWidth-2:6]);
 
   always_ff @(posedge clk) begin
     if (running && word.op == OpSpan) begin
@@ -200,35 +210,57 @@ module hds_cal_solver
   always_ff @(posedge clk) begin
     if (running && word.op == OpScale) begin
       if (word.mode == ModeClampExponentAdd) begin
-        shift_q <= clamped_amount;
+        shift_left_q   <= 1'b0;
+        shift_amount_q <= scale_right[ShiftAmountWidth-1] ? '0 : magnitude_t'(scale_right);
       end else begin
-        shift_q <= scale_amount;
+        shift_left_q   <= scale_right[ShiftAmountWidth-1];
+        shift_amount_q <= scale_right[ShiftAmountWidth-1] ? scale_left : magnitude_t'(scale_right);
       end
     end else if (running && word.op == OpSetShift) begin
-      if (word.mode == ModeFromExponent) begin
-        shift_q <= exponent_amount;
+      if (word.mode != ModeFromExponent) begin
+        shift_left_q   <= 1'b0;
+        shift_amount_q <= magnitude_t'(word.imm);
+      end else if (exponent_below) begin
+        shift_left_q   <= 1'b1;
+        shift_amount_q <= magnitude_t'(32);
+      end else if (exponent_above) begin
+        shift_left_q   <= 1'b0;
+        shift_amount_q <= magnitude_t'(63);
       end else begin
-        shift_q <= amount_t'(word.imm);
+        shift_left_q <= exponent_relative[ExponentWidth-1];
+        shift_amount_q <= exponent_relative[ExponentWidth-1] ? exponent_inverse :
+            magnitude_t'(exponent_relative);
       end
+    end
+  end
+
+  // The exponent takes a scale's shift in the cycle after it, from the
+  // registered amount
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exponent_add_q      <= 1'b0;
+      exponent_subtract_q <= 1'b0;
+    end else begin
+      exponent_add_q <= running && word.op == OpScale &&
+          (word.mode == ModeClampExponentAdd || word.mode == ModeExponentAdd);
+      exponent_subtract_q <= running && word.op == OpScale && word.mode == ModeExponentSubtract;
     end
   end
 
   always_ff @(posedge clk) begin
     if (cal_solver_start && idle) begin
       exponent_q <= -exponent_t'(1);
-    end else if (running && word.op == OpScale && word.mode == ModeClampExponentAdd) begin
-      exponent_q <= exponent_q + exponent_t'(clamped_amount);
-    end else if (running && word.op == OpScale && word.mode == ModeExponentAdd) begin
-      exponent_q <= exponent_q + exponent_t'(scale_amount);
-    end else if (running && word.op == OpScale && word.mode == ModeExponentSubtract) begin
-      exponent_q <= exponent_q - exponent_t'(scale_amount);
+    end else if ((exponent_add_q && !shift_left_q) || (exponent_subtract_q && shift_left_q)) begin
+      exponent_q <= exponent_q + exponent_t'(shift_amount_q);
+    end else if (exponent_add_q || exponent_subtract_q) begin
+      exponent_q <= exponent_q - exponent_t'(shift_amount_q);
     end
   end
 
   word_t shifted;
 
-  assign shifted = (shift_q < 0) ? (operand_a << (-shift_q)) : $unsigned(
-      $signed(operand_a) >>> shift_q
+  assign shifted = shift_left_q ? (operand_a << shift_amount_q) : $unsigned(
+      $signed(operand_a) >>> shift_amount_q
   );
 
   // ==========================================================================
@@ -332,6 +364,8 @@ module hds_cal_solver
   logic  [LimbCount-1:0] write_limbs;
   word_t                 write_data;
 
+  assign not_positive = operand_a[WordWidth-1] || (operand_a == '0);
+
   always_comb begin
     write_enable = 1'b0;
     write_limbs  = '1;
@@ -367,15 +401,16 @@ module hds_cal_solver
         op_done = (step_q != '0) && update_solver_done;
       end
       OpJumpNotPositive: begin
-        jump = operand_a[WordWidth-1] || (operand_a == '0);
+        jump = not_positive;
+      end
+      OpJumpEmpty: begin
+        jump = not_positive || empty_q;
       end
       OpJumpFail: begin
         jump = fail_q;
       end
-      OpJump: begin
-        jump = 1'b1;
-      end
-      OpSpan, OpScale, OpSetShift, OpFailNegative, OpQuality, OpFitZero, OpFinish, OpRefuse: begin
+      OpSpan, OpScale, OpSetShift, OpMarkEmpty, OpFailNotPositive, OpFailNegative, OpQuality,
+      OpFitZero, OpFinish, OpRefuse: begin
         write_enable = 1'b0;
       end
       default: begin
@@ -402,15 +437,26 @@ module hds_cal_solver
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      empty_q <= 1'b0;
+    end else if (cal_solver_start && idle) begin
+      empty_q <= 1'b0;
+    end else if (running && word.op == OpMarkEmpty && not_positive) begin
+      empty_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       fail_q    <= 1'b0;
       quality_q <= '0;
     end else if (cal_solver_start && idle) begin
       fail_q    <= 1'b0;
       quality_q <= '0;
+    end else if (running && word.op == OpFailNotPositive && not_positive) begin
+      fail_q <= 1'b1;
     end else if (running && word.op == OpFailNegative && operand_a[WordWidth-1]) begin
       fail_q <= 1'b1;
-    end else if (running && word.op == OpFitZero) begin
-      fail_q    <= 1'b1;
+    end else if (running && word.op == OpFitZero && not_positive) begin
       quality_q <= '0;
     end else if (running && word.op == OpQuality) begin
       if (operand_a[WordWidth-1]) begin

@@ -113,9 +113,7 @@ module hds_cal_update
   // Amplitude steps round toward minus infinity. The offset error is the
   // 24-bit wrapped difference, and each offset takes half of the step.
   assign amplitude_step = $signed(error_q) >>> cal_update_step;
-  assign offset_step = operand_t'($signed(
-      error_q[StateWidth-1:0]
-  )) >>> ({1'b0, cal_update_step} + 1'b1);
+  assign offset_step = (operand_t'($signed(error_q[StateWidth-1:0])) >>> 1) >>> cal_update_step;
 
   always_comb begin
     operand_x = '0;

@@ -81,7 +81,7 @@ module hds_ram_2p #(
 `else
 
   // --------------------------------------------------------------------------
-  // Behavioural model
+  // Behavioral model
   // --------------------------------------------------------------------------
   // Like the macro, the array is not reset and the read register holds its
   // value while the read port is idle. A read of the word being written in

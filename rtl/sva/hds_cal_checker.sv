@@ -10,6 +10,7 @@ module hds_cal_checker
     /* verilator lint_off UNUSEDSIGNAL */
     input logic                                      clk,
     input logic                                      rst_n,
+    input logic                                      fb_axis_tready,
     input hds_cal_config_t                           regs_cal_config,
     input hds_cal_update_t                           cal_regs_update,
     input logic                                      cal_regs_update_valid,
@@ -21,6 +22,7 @@ module hds_cal_checker
     input logic                                      align_cal_fill_done,
     input logic                                      align_corr_accumulate,
     input hds_cal_pair_t                             align_corr_pair,
+    input logic                                      solve_start,
     input logic                                      solver_cal_busy,
     input logic                                      solver_cal_outcome_valid,
     input hds_cal_outcome_t                          solver_cal_outcome,
@@ -40,6 +42,15 @@ module hds_cal_checker
 
   localparam int unsigned SolveLimit = 1000;
   localparam int unsigned CountWidth = 16;
+
+  // ==========================================================================
+  // Feedback ready
+  // ==========================================================================
+  a_ready_first_edge :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(rst_n) |-> !fb_axis_tready);
+
+  a_ready_after_first_edge :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> fb_axis_tready);
 
   // ==========================================================================
   // Fill count before accumulation
@@ -193,6 +204,15 @@ module hds_cal_checker
   a_solve_time :
   assert property (@(posedge clk) disable iff (!rst_n) busy_cycles_q <= CountWidth'(SolveLimit));
 
+  // The solver reads the copied sums until its outcome, so no copy may land
+  // during a solve
+  a_sums_held_in_solve :
+  assert property (@(posedge clk) disable iff (!rst_n) solver_cal_busy && $past(
+      solver_cal_busy
+  ) |-> $stable(
+      cal_regs_sums
+  ));
+
   // ==========================================================================
   // Update handshake
   // ==========================================================================
@@ -271,6 +291,41 @@ module hds_cal_checker
       (cal_regs_result.quality < $past(
       regs_cal_config.min_quality
   )) || (cal_regs_result.quality == '0));
+
+  // Each kind of outcome leaves a fixed number of edges after the block end
+  localparam int unsigned AcceptedEdges = 470;
+  localparam int unsigned QualityEdges = 383;
+  localparam int unsigned SingularEdges = 73;
+  localparam int unsigned EnergyEdges = 46;
+
+  logic [CountWidth-1:0] since_start_q;
+  logic [CountWidth-1:0] outcome_edges;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_start_q <= '0;
+    end else if (solve_start) begin
+      since_start_q <= CountWidth'(1);
+    end else if (since_start_q != '1) begin
+      since_start_q <= since_start_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (solver_cal_outcome.accepted) begin
+      outcome_edges = CountWidth'(AcceptedEdges);
+    end else if (solver_cal_outcome.reason == RefuseQuality) begin
+      outcome_edges = CountWidth'(QualityEdges);
+    end else if (solver_cal_outcome.reason == RefuseSingular) begin
+      outcome_edges = CountWidth'(SingularEdges);
+    end else begin
+      outcome_edges = CountWidth'(EnergyEdges);
+    end
+  end
+
+  a_outcome_edge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      solver_cal_outcome_valid |-> since_start_q == outcome_edges);
 
   a_magnitudes_scaled :
   assert property (@(posedge clk) disable iff (!rst_n)
