@@ -223,7 +223,11 @@ they are in its own setup phase. Reads of other registers, reads of HI words
 and writes leave the holding register unchanged, and reset empties it. A LO
 read followed by a HI read of the same sum therefore returns the 48 bits of
 one block, even if a block ends or other registers are read between the two
-reads, as long as no LO word of another sum is read between them.
+reads, as long as no LO word of another sum is read between them. The one
+exception is a LO read whose setup phase follows edge f + 6 or f + 7 of a
+block end, while the calibration unit is still copying the block's segments
+(calibration section, copy timing). Such a read can return bits of two
+blocks, so software reads the sums after CAL_ACCEPT or CAL_REFUSE is set.
 
 APB transfers
 -------------

@@ -151,6 +151,7 @@ class hds_cal_block_listener extends hds_cycle_listener;
   block_t            blocks[$];         // completed blocks, f holding the end edge
   longint unsigned   restarts;
   longint unsigned   last_restart_edge;
+  bit                synced;            // a reset has been taken, so the sums follow the unit
 
   function new(hds_env environment);
     env  = environment;
@@ -172,6 +173,7 @@ class hds_cal_block_listener extends hds_cycle_listener;
         restarts++;
         last_restart_edge = previous.edge_index;
       end
+      if (!previous.rst_n) synced = 1'b1;
       while (sums.ended.size() != 0) blocks.push_back(sums.ended.pop_front());
     end
     // The register model has taken the edges before this cycle, so its
@@ -179,6 +181,24 @@ class hds_cal_block_listener extends hds_cycle_listener;
     previous        = cycle;
     previous_enable = env.regs.cal_en;
     previous_delay  = int'(env.regs.cal_delay);
+  endfunction
+endclass
+
+// Block sums of the reference after the edge that the listener last took,
+// which is the edge before the one that the register model takes next
+class hds_cal_sum_view extends hds_sum_view;
+  hds_cal_block_listener listener;
+
+  function new(hds_cal_block_listener listener);
+    this.listener = listener;
+  endfunction
+
+  virtual function bit ready();
+    return listener.synced;
+  endfunction
+
+  virtual function bit [47:0] value(int index);
+    return 48'(listener.sums.visible[index]);
   endfunction
 endclass
 

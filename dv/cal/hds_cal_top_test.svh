@@ -34,6 +34,7 @@ typedef struct {
 class hds_cal_test extends hds_base_test;
   hds_cal_feedback       feedback;
   hds_cal_block_listener blocks;
+  hds_cal_sum_view       sum_view;
   hds_cal_irq_listener   irqs;
   hds_cal_loop_source    source;
   hds_cal_rng            rng;
@@ -104,6 +105,8 @@ class hds_cal_test extends hds_base_test;
     source   = new();
     env.monitor.add_listener(blocks);
     env.monitor.add_listener(irqs);
+    sum_view = new(blocks);
+    env.regs.sum_view = sum_view;
     read_case("ofdm_64qam_seed1.hex", source.words);
     check(source.words.size() >= 4096, "the OFDM stimulus is too short");
     env.sample.source   = source;

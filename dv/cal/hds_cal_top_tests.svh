@@ -575,6 +575,137 @@ class hds_cal_recombine_test extends hds_cal_test;
 endclass
 
 // ----------------------------------------------------------------------------
+// cal_sums_latch: a LO read latches bits 47:32 of its sum for the HI read,
+// across block ends, other reads, writes and reset. The feedback is silenced
+// in every other block, so that the bits of Eyy change at every block end.
+// ----------------------------------------------------------------------------
+class hds_cal_sums_latch_test extends hds_cal_test;
+  function new();
+    super.new("cal_sums_latch");
+  endfunction
+
+  function bit [11:0] sum_addr(int index, bit high);
+    return RegSumFirst + 12'(8 * index) + (high ? 12'h4 : 12'h0);
+  endfunction
+
+  function bit [15:0] high_of(longint sum);
+    return 16'(sum >>> 32);
+  endfunction
+
+  task next_end(output block_t block);
+    next_block(block);
+    check(blocks.blocks.size() == 0, $sformatf("two blocks ended by edge %0d", block.f));
+  endtask
+
+  // Waits until the reference has taken the last pair of the next block, at
+  // edge f, before its sums are copied
+  task wait_last_pair(output block_t block);
+    longint unsigned deadline = edge_now() + 12000;
+    while (blocks.sums.completing.size() == 0 && edge_now() < deadline) env.next_cycle();
+    if (blocks.sums.completing.size() == 0) begin
+      fail("no block took its last pair within 12000 cycles");
+      block.f = 0;
+      return;
+    end
+    block = blocks.sums.completing[0];
+  endtask
+
+  task expect_low(int index, block_t block, string what);
+    bit [31:0] value;
+    env.apb.read(sum_addr(index, 1'b0), value);
+    check(value == 32'(block.sums[index]),
+          $sformatf("%s: SUM_%s_LO 0x%08h, block ending at edge %0d has 0x%08h", what,
+                    sum_register_name(index), value, block.f, 32'(block.sums[index])));
+  endtask
+
+  // The other value is what the rule under test must not return, so the two
+  // must differ for the case to count
+  task expect_high(int index, bit [15:0] expected, bit [15:0] other, string what);
+    bit [31:0] value;
+    check(expected != other,
+          $sformatf("%s: the case does not tell the rules apart (both 0x%04h)", what, expected));
+    env.apb.read(sum_addr(index, 1'b1), value);
+    note($sformatf("%s: SUM_%s_HI 0x%08h, expected 0x%04h, the other rule gives 0x%04h", what,
+                   sum_register_name(index), value, expected, other));
+    check(value == {16'h0, expected},
+          $sformatf("%s: SUM_%s_HI 0x%08h, expected 0x%04h", what, sum_register_name(index),
+                    value, expected));
+  endtask
+
+  virtual task run();
+    block_t    first;
+    block_t    second;
+    block_t    third;
+    block_t    fourth;
+    block_t    fifth;
+    bit [31:0] value;
+
+    start(5, 5, 1);
+    set_plant(0.5, 4.0, rng.uniform(), 1.2);
+    enable_cal();
+
+    // LO read before a block end, HI read after it: both from the earlier block
+    next_end(first);
+    expect_low(SumEyy, first, "LO before a block end");
+    feedback.silent = 1'b1;
+    next_end(second);
+    expect_high(SumEyy, high_of(first.sums[SumEyy]), high_of(second.sums[SumEyy]),
+                "HI after a block end");
+
+    // A LO read of another sum in between: the HI read returns the live bits
+    expect_low(SumEyy, second, "LO of EYY");
+    expect_low(SumR11, second, "LO of R11 after LO of EYY");
+    feedback.silent = 1'b0;
+    next_end(third);
+    expect_high(SumEyy, high_of(third.sums[SumEyy]), high_of(second.sums[SumEyy]),
+                "HI of EYY after LO of R11");
+
+    // HI read of another sum than the last LO read: live bits
+    expect_low(SumR11, third, "LO of R11");
+    expect_high(SumEyy, high_of(third.sums[SumEyy]), high_of(third.sums[SumR11]),
+                "HI of EYY right after LO of R11");
+
+    // Other reads, a HI read of another sum and a refused write keep the held
+    // bits, and so does a block end; the held value is read twice
+    expect_low(SumEyy, third, "LO of EYY");
+    env.apb.read_expect(RegId, IdValue, '1, "ID between LO and HI");
+    env.apb.read(RegCalCount, value);
+    expect_high(SumR22, high_of(third.sums[SumR22]), high_of(third.sums[SumEyy]),
+                "HI of R22 after LO of EYY");
+    env.apb.write_expect_error(sum_addr(SumEyy, 1'b0), 32'hFFFF_FFFF, 4'b1111, "read-only sum");
+    feedback.silent = 1'b1;
+    next_end(fourth);
+    expect_high(SumEyy, high_of(third.sums[SumEyy]), high_of(fourth.sums[SumEyy]),
+                "HI of EYY held across reads, a write and a block end");
+    expect_high(SumEyy, high_of(third.sums[SumEyy]), high_of(fourth.sums[SumEyy]),
+                "HI of EYY read again");
+
+    // A LO read whose setup phase follows edge f + 6 of the next block sees
+    // bits 15:0 of the new sum and bits 47:16 of the old one, and latches the
+    // old bits 47:32
+    feedback.silent = 1'b0;
+    wait_last_pair(fifth);
+    if (fifth.f == 0) return;
+    env.wait_until_edge(fifth.f + 7);
+    env.apb.read(sum_addr(SumEyy, 1'b0), value);
+    check(value == ((32'(fourth.sums[SumEyy]) & 32'hFFFF_0000) |
+                    (32'(fifth.sums[SumEyy]) & 32'h0000_FFFF)),
+          $sformatf("LO of EYY in the copy window: 0x%08h, old 0x%012h, new 0x%012h", value,
+                    fourth.sums[SumEyy] & SumMask, fifth.sums[SumEyy] & SumMask));
+    next_end(fifth);
+    expect_high(SumEyy, high_of(fourth.sums[SumEyy]), high_of(fifth.sums[SumEyy]),
+                "HI of EYY after a LO read in the copy window");
+
+    // Reset empties the holding register
+    expect_low(SumR11, fifth, "LO of R11 before reset");
+    env.reset(3);
+    env.wait_cycles(1);
+    expect_high(SumR11, 16'h0, high_of(fifth.sums[SumR11]), "HI of R11 after reset");
+    report();
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
 // Factory
 // ----------------------------------------------------------------------------
 function automatic hds_base_test create_test(string name);
@@ -639,6 +770,10 @@ function automatic hds_base_test create_test(string name);
     end
     "cal_recombine":         begin
       hds_cal_recombine_test test = new();
+      return test;
+    end
+    "cal_sums_latch":        begin
+      hds_cal_sums_latch_test test = new();
       return test;
     end
     default: return null;

@@ -560,6 +560,24 @@ task automatic test_reset_traffic();
 endtask
 
 // ----------------------------------------------------------------------------
+// Delay 0 through a reset: the beat offered in the first cycle after reset
+// pairs with a valid reference at the restart edge, but ready is still low
+// ----------------------------------------------------------------------------
+task automatic test_reset_d0();
+  bit offered;
+
+  enable_cal(0, 0);
+  wait_edges(1500);
+  reset_unit(2);
+  while (!(rst_n === 1'b1)) @(cycle_checked);
+  offered = fb_axis_tvalid === 1'b1 && stream_ref[slot(edge_now + 1)].valid;
+  expect_true(offered, "no beat and valid reference in the first cycle after reset");
+  wait_outcomes(1, 7000);
+  expect_reasons(0, 0, 0, 1);
+  expect_true(sums_model.blocks_completed == 1, "blocks after reset");
+endtask
+
+// ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
 task automatic run_test(string name);
@@ -576,6 +594,7 @@ task automatic run_test(string name);
     "disable_mid":      test_disable_mid();
     "delay_change":     test_delay_change();
     "reset_traffic":    test_reset_traffic();
+    "reset_d0":         test_reset_d0();
     "restart_window":   test_restart_window();
     "thresholds":       test_thresholds();
     default:            fail($sformatf("unknown test %s", name));

@@ -84,6 +84,20 @@ localparam longint unsigned UnderflowEventEdges = 1;
 // its events are allowed for this many edges (a solve and the block end).
 localparam longint unsigned CalSettleEdges = 1200;
 
+function automatic string sum_register_name(int index);
+  case (index)
+    0:       return "R11";
+    1:       return "R22";
+    2:       return "R12_RE";
+    3:       return "R12_IM";
+    4:       return "P1_RE";
+    5:       return "P1_IM";
+    6:       return "P2_RE";
+    7:       return "P2_IM";
+    default: return "EYY";
+  endcase
+endfunction
+
 function automatic string reg_name(bit [11:0] addr);
   case (addr)
     RegId:            return "ID";
@@ -111,7 +125,10 @@ function automatic string reg_name(bit [11:0] addr);
     RegCalGain2:      return "CAL_GAIN2";
     RegCalCount:      return "CAL_COUNT";
     default: begin
-      if (addr >= RegSumFirst && addr <= RegSumLast && addr[1:0] == 2'b00) return "SUM";
+      if (addr >= RegSumFirst && addr <= RegSumLast && addr[1:0] == 2'b00) begin
+        return $sformatf("SUM_%s_%s", sum_register_name(int'((addr - RegSumFirst) >> 3)),
+                         addr[2] ? "HI" : "LO");
+      end
       return $sformatf("0x%03h", addr);
     end
   endcase

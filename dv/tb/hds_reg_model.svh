@@ -32,6 +32,18 @@ class hds_branch_set;
   endfunction
 endclass
 
+// Block sums that the calibration unit shows after the last processed edge,
+// supplied by a calibration reference when a test runs one
+class hds_sum_view;
+  virtual function bit ready();
+    return 1'b0;
+  endfunction
+
+  virtual function bit [47:0] value(int index);
+    return '0;
+  endfunction
+endclass
+
 // What happened at the edge just processed
 class hds_reg_events;
   bit gain_swap;        // a swap of the gain bank was decided
@@ -105,11 +117,21 @@ class hds_reg_model;
   bit [8:0]        events_set[longint unsigned];
   bit [8:0]        events_maybe[longint unsigned];
 
-  // Read data, captured in the setup phase
+  // Read data, captured in the setup phase, with bits 47:32 of a sum whose
+  // LO word is read
   bit              stash_valid;
   bit [11:0]       stash_addr;
   bit [31:0]       stash_value;
   bit [31:0]       stash_known;
+  bit [15:0]       stash_high;
+  bit              stash_high_known;
+
+  // Block sums and their holding register: the sum of the last LO read since
+  // reset (-1 for none) and its bits 47:32
+  hds_sum_view     sum_view;
+  int              held_sum;
+  bit [15:0]       held_high;
+  bit              held_known;
 
   // Interrupt predicted for the edge just processed
   bit              irq_expected;
@@ -176,6 +198,9 @@ class hds_reg_model;
     events_set.delete();
     events_maybe.delete();
     stash_valid        = 1'b0;
+    held_sum           = -1;
+    held_high          = '0;
+    held_known         = 1'b1;
     irq_expected       = 1'b0;
     irq_certain        = 1'b1;
     events.clear();
@@ -217,10 +242,33 @@ class hds_reg_model;
     return cal_en || edge_index <= cal_quiet_edge;
   endfunction
 
+  // --------------------------------------------------------------------------
+  // Block sums
+  // --------------------------------------------------------------------------
+  static function bit is_sum(bit [11:0] addr);
+    return addr >= RegSumFirst && addr <= RegSumLast && addr[1:0] == 2'b00;
+  endfunction
+
+  static function int sum_index(bit [11:0] addr);
+    return int'((addr - RegSumFirst) >> 3);
+  endfunction
+
+  // Sum after the last processed edge. Without a reference it is known only
+  // while calibration has not run since reset, when it is zero.
+  function bit [47:0] live_sum(int index, output bit known);
+    known = 1'b1;
+    if (!cfg.cal) return '0;
+    if (sum_view != null && sum_view.ready()) return sum_view.value(index);
+    known = !cal_used;
+    return '0;
+  endfunction
+
   // Register contents after the last processed edge; known marks the bits
   // that the testbench can predict
   function bit [31:0] read_value(bit [11:0] addr, output bit [31:0] known, output bit error);
     hds_branch_set set;
+    bit [47:0]     sum;
+    bit            sum_known;
     known = '1;
     error = 1'b0;
     case (addr)
@@ -257,9 +305,19 @@ class hds_reg_model;
         return '0;
       end
       default: begin
-        if (addr >= RegSumFirst && addr <= RegSumLast && addr[1:0] == 2'b00) begin
-          if (cfg.cal && cal_used) known = addr[2] ? 32'hFFFF_0000 : '0;
-          return '0;
+        // A HI word returns the holding register after a LO read of the same sum
+        if (is_sum(addr)) begin
+          sum = live_sum(sum_index(addr), sum_known);
+          if (!addr[2]) begin
+            if (!sum_known) known = '0;
+            return sum[31:0];
+          end
+          if (held_sum == sum_index(addr)) begin
+            if (!held_known) known = 32'hFFFF_0000;
+            return {16'h0, held_high};
+          end
+          if (!sum_known) known = 32'hFFFF_0000;
+          return {16'h0, sum[47:32]};
         end
         error = 1'b1;
         known = '1;
@@ -269,7 +327,9 @@ class hds_reg_model;
   endfunction
 
   // --------------------------------------------------------------------------
-  // Classification of a write in its access phase
+  // Classification of a write in its access phase. Data in a lane whose strobe
+  // is low takes no part in the checks: CAL_EN counts only with lane 0, and
+  // the zero check of a1 and a2 uses the merged value.
   // --------------------------------------------------------------------------
   function int classify_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
     bit [31:0] known;
@@ -328,6 +388,7 @@ class hds_reg_model;
       RegIntEn:      int_en = (int_en & ~mask[8:0]) | (data[8:0] & mask[8:0]);
       RegGainShadow: gain_copy[!gain_ptr] = merge16(gain_copy[!gain_ptr], data, strb);
       RegA1Shadow, RegA2Shadow, RegOffset1Shadow, RegOffset2Shadow: begin
+        // Without lane 0 or 1 nothing lands and no preparation starts
         if (strb[1:0] != 2'b00) begin
           set = branch_copy[!branch_ptr].clone();
           case (addr)
@@ -396,6 +457,7 @@ class hds_reg_model;
     int       landed;
     bit [31:0] known;
     bit        unmapped;
+    bit [47:0] sum;
 
     events.clear();
 
@@ -428,6 +490,10 @@ class hds_reg_model;
       stash_valid = 1'b1;
       stash_addr  = cycle.paddr;
       stash_value = read_value(cycle.paddr, stash_known, unmapped);
+      if (is_sum(cycle.paddr) && !cycle.paddr[2]) begin
+        sum        = live_sum(sum_index(cycle.paddr), stash_high_known);
+        stash_high = sum[47:32];
+      end
     end
 
     // A preparation that stores at this edge
@@ -474,6 +540,11 @@ class hds_reg_model;
                            $sformatf("APB read %s: 0x%08h, expected 0x%08h (known bits 0x%08h)",
                                      reg_name(cycle.paddr), cycle.prdata, stash_value,
                                      stash_known));
+            if (is_sum(cycle.paddr) && !cycle.paddr[2]) begin
+              held_sum   = sum_index(cycle.paddr);
+              held_high  = stash_high;
+              held_known = stash_high_known;
+            end
           end
         end else if (!cycle.pslverr && !expected_error) begin
           landed = land_write(x, cycle.paddr, cycle.pwdata, cycle.pstrb, clear_mask);

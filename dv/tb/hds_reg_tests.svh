@@ -836,3 +836,183 @@ class hds_requests_meet_test extends hds_reg_test;
     env.drain();
   endtask
 endclass
+
+// ----------------------------------------------------------------------------
+// strobe_rules: a byte lane whose strobe is low writes nothing and takes no
+// part in the error checks
+// ----------------------------------------------------------------------------
+class hds_strobe_rules_test extends hds_reg_test;
+  bit [3:0]  unlanded[$];
+  bit [11:0] amplitudes[$];
+
+  function new();
+    super.new("strobe_rules");
+    unlanded   = '{4'b0000, 4'b1100, 4'b0100, 4'b1000};
+    amplitudes = '{RegA1Shadow, RegA2Shadow};
+  endfunction
+
+  // An unlanded write to a1 or a2 that completes at a strobe edge starts no
+  // preparation, so the armed strobe swaps and publishes the new gain
+  task strobe_with_unlanded_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb,
+                                  bit [15:0] gain);
+    longint unsigned strobe_edge;
+    env.wait_ready();
+    env.write_gain(gain);
+    env.arm();
+    env.apb.write(RegStatus, 32'h30);
+    strobe_edge = env.drive_edge() + 4;
+    fork
+      env.apb.write_at(strobe_edge, addr, data, strb);
+      env.strobe.pulse_at(strobe_edge);
+    join
+    check(env.apb.last_done_edge == strobe_edge,
+          $sformatf("%s write with strobes %4b did not complete at the strobe edge",
+                    reg_name(addr), strb));
+    env.wait_cycles(2);
+    env.apb.read_expect(RegStatus, 32'h10, 32'h30,
+                        $sformatf("%s strobes %4b at the strobe edge: SWAP_DONE without MISSED",
+                                  reg_name(addr), strb));
+    env.apb.read_expect(RegGainActive, {16'h0, gain}, '1, "gain published by the swap");
+    env.apb.read_expect(RegBankStatus, 32'h0, 32'h40, "armed state cleared by the swap");
+  endtask
+
+  // An unlanded write to a closed branch shadow is held until after the
+  // reload, then ends without error and changes nothing
+  task held_unlanded_write(bit [11:0] addr, bit [3:0] strb, bit [15:0] a1, bit [15:0] a2);
+    longint unsigned strobe_edge;
+    longint unsigned latency = env.cfg.latency;
+    env.wait_ready();
+    env.write_branch(a1, a2, 16'd300, 16'd65000);
+    env.arm();
+    env.wait_ready();
+    strobe_edge = env.drive_edge() + 2;
+    env.strobe.pulse_at(strobe_edge);
+    env.wait_until_edge(strobe_edge + 20);
+    env.apb.write(addr, 32'h0, strb);
+    check(env.apb.last_wait_states > 0 && env.apb.last_done_edge == strobe_edge + latency + 3,
+          $sformatf("%s write, strobes %4b, in the closed window completed at edge %0d, not %0d",
+                    reg_name(addr), strb, env.apb.last_done_edge, strobe_edge + latency + 3));
+    env.apb.read_expect(RegA1Shadow, {16'h0, a1}, '1, "A1_SHADOW reloaded, held write ignored");
+    env.apb.read_expect(RegA2Shadow, {16'h0, a2}, '1, "A2_SHADOW reloaded, held write ignored");
+    env.apb.read_expect(RegBankStatus, 32'h20, 32'h3C, "no preparation after the held write");
+  endtask
+
+  virtual task run();
+    longint unsigned write_edge;
+    env.reset();
+    env.wait_cycles(1);
+
+    // CTRL without lane 0: no CAL_EN error, no enable, no arming, no disarming
+    env.apb.write(RegCtrl, 32'hFFFF_FFFF, 4'b1110);
+    env.apb.write(RegCtrl, CtrlCalEn, 4'b0000);
+    env.apb.write(RegCtrl, CtrlCalEn | CtrlArm | CtrlEnable, 4'b0010);
+    env.apb.read_expect(RegCtrl, 32'h0, '1, "CTRL after writes without lane 0");
+    env.apb.read_expect(RegBankStatus, 32'h20, '1, "not armed by writes without lane 0");
+    env.write_ctrl(1'b1, 1'b0, 1'b1);
+    env.apb.write(RegCtrl, CtrlDisarm | CtrlCalEn, 4'b1110);
+    env.apb.read_expect(RegBankStatus, 32'h60, '1, "DISARM without lane 0 keeps the armed state");
+    env.apb.read_expect(RegCtrl, CtrlEnable, '1, "CTRL after DISARM without lane 0");
+    if (!env.cfg.cal) begin
+      env.apb.write_expect_error(RegCtrl, CtrlCalEn | CtrlEnable, 4'b0001, "CAL_EN with lane 0");
+      env.apb.read_expect(RegCtrl, CtrlEnable, '1, "CTRL after a refused CAL_EN");
+    end
+    env.write_ctrl(1'b0, 1'b0, 1'b0, 1'b1);
+    env.apb.read_expect(RegBankStatus, 32'h20, '1, "disarmed");
+
+    // a1 and a2 without lanes 0 and 1: no zero check, nothing lands, no preparation
+    foreach (amplitudes[reg_index]) begin
+      foreach (unlanded[lane_index]) begin
+        env.apb.write(amplitudes[reg_index], 32'h0, unlanded[lane_index]);
+        env.apb.write(amplitudes[reg_index], 32'hFFFF_0000, unlanded[lane_index]);
+        env.apb.read_expect(RegBankStatus, 32'h20, '1,
+                            $sformatf("%s strobes %4b: no preparation",
+                                      reg_name(amplitudes[reg_index]), unlanded[lane_index]));
+        env.apb.read_expect(amplitudes[reg_index], 32'h4000, '1,
+                            $sformatf("%s strobes %4b: unchanged",
+                                      reg_name(amplitudes[reg_index]), unlanded[lane_index]));
+      end
+    end
+
+    // Other writable registers: only strobed lanes change
+    env.apb.write(RegGainShadow, 32'hFFFF_FFFF, 4'b1100);
+    env.apb.write(RegOffset1Shadow, 32'hFFFF_FFFF, 4'b1100);
+    env.apb.write(RegOffset2Shadow, 32'hFFFF_FFFF, 4'b0000);
+    env.apb.write(RegIntEn, 32'hFFFF_FFFF, 4'b1100);
+    env.apb.read_expect(RegGainShadow, 32'h4000, '1, "GAIN_SHADOW without lanes 0 and 1");
+    env.apb.read_expect(RegOffset1Shadow, 32'h0, '1, "OFFSET1_SHADOW without lanes 0 and 1");
+    env.apb.read_expect(RegOffset2Shadow, 32'h0, '1, "OFFSET2_SHADOW without strobes");
+    env.apb.read_expect(RegIntEn, 32'h0, '1, "INT_EN without lanes 0 and 1");
+    env.apb.write(RegIntEn, 32'hFFFF_FFFF, 4'b0010);
+    env.apb.read_expect(RegIntEn, 32'h100, '1, "INT_EN lane 1 alone");
+    env.apb.write(RegIntEn, 32'h0);
+    if (env.cfg.cal) begin
+      env.apb.write(RegCalCfg, 32'hFFFF_FFFF, 4'b1100);
+      env.apb.write(RegCalQmin, 32'hFFFF_0000, 4'b1100);
+      env.apb.write(RegCalNom, 32'h0, 4'b0000);
+      env.apb.read_expect(RegCalCfg, 32'h100, '1, "CAL_CFG without lanes 0 and 1");
+      env.apb.read_expect(RegCalQmin, 32'hFD71, '1, "CAL_QMIN without lanes 0 and 1");
+      env.apb.read_expect(RegCalNom, 32'h4000, '1, "CAL_NOM without strobes");
+      env.apb.write(RegCalCfg, 32'h0000_0705, 4'b0010);
+      env.apb.read_expect(RegCalCfg, 32'h700, '1, "CAL_CFG lane 1 alone");
+      env.apb.write(RegCalCfg, 32'h100);
+    end else begin
+      env.apb.write_expect_error(RegCalCfg, 32'hFFFF_FFFF, 4'b1100, "no calibration");
+      env.apb.write_expect_error(RegCalQmin, 32'h0, 4'b0000, "no calibration");
+    end
+
+    // STATUS: a W1C bit in an unstrobed lane is not cleared
+    env.set_enable(1'b1);
+    env.sample.push(hds_stimulus::pack(1000, 1000));
+    env.drain();
+    env.set_enable(1'b0);
+    env.wait_cycles(2);
+    env.apb.write(RegStatus, 32'hFFFF_FFFF, 4'b1110);
+    env.apb.read_expect(RegStatus, 32'h1, 32'h1, "UNDERFLOW kept by a clear without lane 0");
+    env.apb.write(RegStatus, 32'h1, 4'b0001);
+    env.apb.read_expect(RegStatus, 32'h0, 32'h1, "UNDERFLOW cleared with lane 0");
+
+    // Unlanded a1 and a2 writes at a strobe edge: the strobe swaps
+    strobe_with_unlanded_write(RegA1Shadow, 32'h0, 4'b1100, 16'h4400);
+    strobe_with_unlanded_write(RegA2Shadow, 32'hFFFF_FFFF, 4'b0000, 16'h3C00);
+
+    // An unlanded write during preparation does not restart it, so the first
+    // strobe that finds the shadow ready is still sampled 51 edges after the
+    // write that landed
+    env.wait_ready();
+    env.write_gain(16'h4800);
+    env.arm();
+    env.apb.write(RegStatus, 32'h30);
+    write_edge = env.drive_edge() + 1;
+    env.apb.write_at(write_edge, RegA1Shadow, 32'h0000_4100);
+    env.apb.write_at(write_edge + 20, RegA1Shadow, 32'h0, 4'b1100);
+    env.apb.write_at(write_edge + 30, RegA2Shadow, 32'hFFFF_FFFF, 4'b0000);
+    env.apb.read_expect(RegBankStatus, 32'h50, 32'h70, "preparing after the a1 write");
+    env.strobe.pulse_at(write_edge + PrepareEdges + 1);
+    env.wait_cycles(2);
+    env.apb.read_expect(RegStatus, 32'h10, 32'h30, "strobe 51 edges after the a1 write swaps");
+    env.apb.read_expect(RegA1Active, 32'h4100, '1, "a1 published");
+    env.apb.read_expect(RegA2Active, 32'h4000, '1, "a2 unchanged");
+
+    // Held like any other shadow write while the branch bank is closed
+    held_unlanded_write(RegA1Shadow, 4'b1100, 16'h4200, 16'h3E00);
+    held_unlanded_write(RegA2Shadow, 4'b0000, 16'h3F00, 16'h4300);
+
+    // With CAL_EN set the branch shadows refuse any strobes
+    if (env.cfg.cal) begin
+      env.wait_ready();
+      env.write_ctrl(1'b0, 1'b1);
+      foreach (amplitudes[reg_index]) begin
+        foreach (unlanded[lane_index]) begin
+          env.apb.write_expect_error(amplitudes[reg_index], 32'h0000_2000, unlanded[lane_index],
+                                     "calibration owns it");
+        end
+      end
+      env.apb.read_expect(RegBankStatus, 32'h20, 32'h30, "no preparation from refused writes");
+      env.write_ctrl(1'b0, 1'b0);
+      env.wait_cycles(2);
+      env.apb.read_expect(RegA1Shadow, 32'h3F00, '1, "A1_SHADOW after refused writes");
+      env.apb.read_expect(RegA2Shadow, 32'h4300, '1, "A2_SHADOW after refused writes");
+    end
+    env.wait_cycles(10);
+  endtask
+endclass

@@ -179,12 +179,15 @@ class hds_scoreboard;
     hds_log::check(!cycle.irq, "irq high in reset");
   endfunction
 
+  // Feedback ready rises at the first edge after reset, so that edge still
+  // samples it low and no feedback beat is accepted there
   function void check_ready(hds_cycle cycle);
+    bit feedback_ready = cfg.cal && active_edges > 0;
     hds_log::check(cycle.s_tready == regs.enable,
                    $sformatf("s_axis_tready %0d with enable %0d", cycle.s_tready, regs.enable));
-    hds_log::check(cycle.f_tready == cfg.cal,
-                   $sformatf("fb_axis_tready %0d out of reset in a build with CAL = %0d",
-                             cycle.f_tready, cfg.cal));
+    hds_log::check(cycle.f_tready == feedback_ready,
+                   $sformatf("fb_axis_tready %0d %0d edges after reset, expected %0d (CAL = %0d)",
+                             cycle.f_tready, active_edges, feedback_ready, cfg.cal));
   endfunction
 
   function void check_outputs(hds_cycle cycle);

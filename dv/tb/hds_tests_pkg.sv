@@ -88,6 +88,10 @@ package hds_tests_pkg;
         hds_requests_meet_test test = new();
         return test;
       end
+      "strobe_rules": begin
+        hds_strobe_rules_test test = new();
+        return test;
+      end
       "cal_gain_edit": begin
         hds_cal_gain_edit_test test = new();
         return test;

@@ -149,6 +149,7 @@ module hds_cal_tb;
   int           next_delay;
   bit           next_handshake;
   bank_fields_t next_active;
+  bit           ready_expected;   // feedback ready predicted for this cycle
 
   // Outputs seen in the previous cycle
   bit           prev_valid;
@@ -492,7 +493,7 @@ module hds_cal_tb;
 
     // Inputs that the unit samples at the next edge
     next_reset     = !rst_n;
-    next_beat      = fb_axis_tvalid && fb_axis_tready;
+    next_beat      = fb_axis_tvalid === 1'b1 && ready_expected;
     next_yi        = int'($signed(fb_axis_tdata[15:0]));
     next_yq        = int'($signed(fb_axis_tdata[31:16]));
     next_enable    = regs_cal_config.enable;
@@ -536,12 +537,15 @@ module hds_cal_tb;
     void'(sums_model.at_edge(edge_now, cur_reset, word, cur_beat, cur_yi, cur_yq, cur_enable,
                               cur_delay));
 
+    // Feedback ready is low in reset and rises at the first edge after it
+    ready_expected = rst_n === 1'b1 && !cur_reset;
+
     if (!rst_n) started = 1'b1;
     if (!started) return;
 
-    // Feedback ready follows reset
-    expect_true(fb_axis_tready === rst_n, $sformatf("fb_axis_tready %b with rst_n %b",
-                                                    fb_axis_tready, rst_n));
+    expect_true(fb_axis_tready === ready_expected,
+                $sformatf("fb_axis_tready %b with rst_n %b, reset sampled at this edge %b",
+                          fb_axis_tready, rst_n, cur_reset));
 
     if (cur_reset || !rst_n) begin
       expect_true(cal_regs_sums === '0, "sums not zero in reset");
