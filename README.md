@@ -55,10 +55,68 @@ behind each step and their commands are described in `tools/README.rst`.
 
 ## Documents
 
-- `doc/interface.rst`: ports, formats, timing, registers, calibration and the
-  arithmetic of every unit, bit for bit.
-- `doc/design_review.rst`: the architecture review findings and their tests.
+The documents in `doc/` are reStructuredText:
+
+- *Honeydew-SCS signal component separator* (`doc/`, main file
+  `interface.rst`) is the specification: ports, formats, timing, registers,
+  calibration and the arithmetic of every unit, bit for bit.
+- *Honeydew-SCS architecture review* lists the review findings, their fixes and
+  the tests that cover them.
 
 ## Measured results
 
+Every figure below was measured on this tree by the make target named with it.
+The targets are those of the statement of work.
+
+| Figure | Target | Measured | Measured by |
+|---|---|---|---|
+| Branch phase error against double precision, worst of all phase tests | 4 LSB max, 1 LSB RMS | 1.38 LSB max, 0.45 LSB RMS | `make test` (phase_matched, phase_mismatch, phase_small, phase_limits, corners) |
+| Recombination EVM, 64-QAM OFDM, mismatch 0.8 to 1 dB and 8 to 10 degrees | -60 dB | -80.0 dB worst of three seeds | `make test` (recombination) |
+| Error power in the adjacent 20 MHz channel | -70 dB | -88.7 dB worst | `make test` (recombination) |
+| Calibration residual after eight blocks, 50 dB SNR, k = 1, 12 runs | 0.02 dB, 0.1 degree | 0.0044 dB, 0.046 degree worst | `make test` (cal_converge, cal_converge_extreme, cal_converge_wrap, cal_gaps, cal_delay_ends, cal_recombine) |
+| Recombination after calibration | -60 dB, -70 dB | -81.8 dB EVM, -89.4 dB adjacent | `make test` (cal_recombine) |
+| Cartesian amplitude | within 0.01 dB | -0.0007 to +0.0008 dB | `make test` (invariants) |
+| Latency, default and phase-only build | at most 128 | 119 and 100, equal to the BUILD register | `make test` (smoke) |
+| Worst setup slack at 80 MHz, slow corner, synthesis estimate of the layout | not negative | +0.006 ns | `make synth` |
+| Worst setup slack of the netlist before any repair (ideal clock, wires by fan-out) | | -2.75 ns | `make synth` |
+| Cells, area (cells and the two SRAM macros) | | 138,634 cells, 2.42 mm² | `make synth` |
+
+Area by unit from `make synth`, in the default build:
+
+| Unit | Cells | Area (µm²) |
+|---|---|---|
+| hds_in | 2,735 | 34,672 |
+| hds_polar | 10,147 | 189,415 |
+| hds_arg | 36,199 | 560,391 |
+| hds_asin | 25,941 | 507,626 |
+| hds_combine | 12,178 | 228,578 |
+| hds_cal (with the SRAM macros) | 43,747 | 788,614 |
+| hds_regs | 7,673 | 106,138 |
+
+`make test` runs 100 regression lines: the unit benches of hds_arg, hds_asin
+and hds_cal, the top-level tests of both builds under the simulator, and a
+subset under Verilator, including runs from a random initial state.
+
 ## Known issues
+
+- No layout has been run. `make pnr` does not exist yet, so routing, hold
+  timing, the fast corner, the equivalence check of the routed netlist and the
+  gate-level test are not done. Timing at 80 MHz rests on the synthesis
+  estimate, which the netlist timed before repair does not confirm.
+- Synthesis leaves one tie-high net driving about 19,800 pins, above the
+  kit's fan-out and load limits. The layout must split it.
+- `make coverage` and `make formal` are not built, so line and branch coverage
+  and the formal proofs of the statement of work are not measured.
+- A few stages hold a carry chain of 21 or 22 bits, one or two bits past the
+  stage rule: the Newton subtract and the square-root remainder in hds_arg, and
+  the arcsine compare, angle update and output in hds_asin. Synthesis meets the
+  clock on them.
+- In hds_cal the divider's set-up cycle holds a negate in front of wide shifts,
+  and the sequential CORDIC shifts x and y by a variable amount in front of its
+  adds.
+- The clamp of the arcsine argument to 741,455 in hds_arg has not been reached
+  by any test input.
+- The wrap of the 16-bit accepted and refused counters, and a calibration
+  block whose fit is zero or negative, are not tested.
+- The hds_cal unit bench does not run from a random initial state (the
+  top-level tests do).
