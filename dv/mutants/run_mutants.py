@@ -16,7 +16,9 @@ A row is killed when its test fails: a simulation that ends with HDS_RESULT
 FAIL (the cycle watchdog included) or with a non-zero exit, or a failing check
 script. A build error, a wall-clock time-out or a run that ends without a
 result is no kill. A survivor passes only when the waiver file names it as
-proved equivalent or waived, and at most two rows are waived.
+proved equivalent or waived, and at most two rows are waived. A row whose
+drawn test misses its fault while another test sees it is run against that
+test, named with a reason in the test change file.
 """
 
 import argparse
@@ -69,6 +71,23 @@ def read_waivers(path):
     if sum(kind == "waived" for kind, _ in waivers.values()) > MAX_WAIVED:
         sys.exit(f"{path}: more than {MAX_WAIVED} rows are waived")
     return waivers
+
+
+def read_retests(path):
+    """Rows whose drawn test missed the fault, with the test that sees it."""
+    retests = {}
+    if not path or not os.path.exists(path):
+        return retests
+    with open(path, encoding="utf-8") as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.rstrip("\n")
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = line.split("\t")
+            if len(fields) != 3 or len(fields[1].split()) != 4 or not fields[2]:
+                sys.exit(f"{path}:{number}: needs id, bench build test seed, and a reason")
+            retests[fields[0]] = fields[1]
+    return retests
 
 
 def read_tests(path):
@@ -240,6 +259,7 @@ def main():
     parser.add_argument("--root", default=".", help="repository root")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
+    parser.add_argument("--retests", default="dv/mutants/retests.tsv")
     parser.add_argument("--list", default="dv/tests.list", help="regression list")
     parser.add_argument("--units", default="all",
                         help="units whose rows run, separated by spaces, or all")
@@ -251,6 +271,11 @@ def main():
 
     root = os.path.abspath(args.root)
     all_rows = read_table(os.path.join(root, args.table))
+    retests = read_retests(os.path.join(root, args.retests))
+    for row in all_rows:
+        row["test"] = retests.pop(row["id"], row["test"])
+    if retests:
+        sys.exit(f"test change for unknown rows {', '.join(sorted(retests))}")
     rows = all_rows
     waivers = read_waivers(os.path.join(root, args.waivers))
     tests = read_tests(os.path.join(root, args.list))
