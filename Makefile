@@ -32,7 +32,7 @@ UNIT_arg  := dv/unit/hds_arg_tb.f hds_arg_tb
 UNIT_asin := dv/unit/hds_asin_tb.f hds_asin_tb
 UNIT_cal  := dv/unit/hds_cal_tb.f hds_cal_tb
 
-.PHONY: all lint elab test sim verilate clean tools-check $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint elab test sim verilate mutants clean tools-check $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
@@ -93,6 +93,18 @@ endif
 test:
 	python3 dv/run_tests.py --list dv/tests.list --known dv/known_issues.list \
 	  --build-dir $(BUILD_DIR)
+
+# ----------------------------------------------------------------------------
+# Mutants
+# ----------------------------------------------------------------------------
+# Deliberate one-line faults applied to copies of rtl/, each run against its
+# test. Units whose own tests pass take part.
+MUTANT_UNITS ?= hds_in hds_polar hds_arg hds_asin hds_combine hds_cal hds_regs
+
+mutants:
+	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv \
+	  --retests dv/mutants/retests.tsv --waivers dv/mutants/waivers.tsv \
+	  --list dv/tests.list --units "$(MUTANT_UNITS)" --build-dir $(BUILD_DIR)/mutants
 
 clean:
 	rm -rf $(BUILD_DIR)
