@@ -578,6 +578,209 @@ task automatic test_reset_d0();
 endtask
 
 // ----------------------------------------------------------------------------
+// Rounding edges of the damped update
+// ----------------------------------------------------------------------------
+// Identical blocks report identical results, so the nominal and step of the
+// next block decide its targets. Each block is planned from the reference
+// state so that a written amplitude code depends on bit 0 of its target, for
+// both target parities and every step from 1 to 7. Steps of 1 to 7 need an
+// odd state, so a block without such a plan makes both states odd.
+localparam int EdgeNominalLow  = 32'h0100;
+localparam int EdgeNominalHigh = 32'h7FFF;
+localparam int EdgeBlockLimit  = 240;
+
+function automatic longint amplitude_code(longint value);
+  value = (value + 128) >>> StateFraction;
+  return value > 65535 ? 64'sd65535 : value;
+endfunction
+
+// The code written after one step changes when bit 0 of the target flips
+function automatic bit target_edge(longint amplitude, longint target, int step);
+  longint other;
+  longint kept;
+  longint flipped;
+  other   = target ^ 64'sd1;
+  kept    = amplitude + ((target - amplitude) >>> step);
+  flipped = amplitude + ((other - amplitude) >>> step);
+  return amplitude_code(kept) != amplitude_code(flipped);
+endfunction
+
+// Nominal and step that put a target with a parity not yet covered on an edge
+function automatic bit plan_target_edge(bit covered[2][8][2], int mag1, int mag2,
+                                        output int nominal, output int step);
+  longint amplitude[2];
+  longint target[2];
+  amplitude[0] = state.a1;
+  amplitude[1] = state.a2;
+  for (int value = EdgeNominalLow; value <= EdgeNominalHigh; value++) begin
+    target[0] = update_target(value, mag1, mag2);
+    target[1] = update_target(value, mag2, mag1);
+    for (int k = 7; k >= 1; k--) begin
+      for (int branch = 0; branch < 2; branch++) begin
+        if (!covered[branch][k][target[branch][0]] &&
+            target_edge(amplitude[branch], target[branch], k)) begin
+          nominal = value;
+          step    = k;
+          return 1'b1;
+        end
+      end
+    end
+  end
+  return 1'b0;
+endfunction
+
+// Nominal for a step of 1 that leaves both amplitude states odd
+function automatic int plan_odd_states(int mag1, int mag2);
+  int     value;
+  longint next1;
+  longint next2;
+  value = EdgeNominalLow;
+  for (int attempt = 0; attempt < 4000; attempt++) begin
+    value = EdgeNominalLow + int'(stimulus_rng.below(EdgeNominalHigh - EdgeNominalLow + 1));
+    next1 = state.a1 + ((update_target(value, mag1, mag2) - state.a1) >>> 1);
+    next2 = state.a2 + ((update_target(value, mag2, mag1) - state.a2) >>> 1);
+    if (next1[0] && next2[0]) return value;
+  end
+  return value;
+endfunction
+
+// One block with the settings in force, counted when it is accepted
+task automatic edge_block(output bit accepted);
+  longint seen;
+  seen = accepted_count;
+  wait_outcomes(1, 7000);
+  accepted = accepted_count == seen + 1;
+  expect_true(accepted, $sformatf("edge block %0d not accepted (reason %0d)", outcomes,
+                                  last_outcome.reason));
+endtask
+
+// Offset states of the last step on the 0x7F or 0x80 edge
+function automatic void note_offset_edges(ref bit covered[2][2]);
+  longint low;
+  low = state.o1 & 64'hFF;
+  if (low == 64'h7F || low == 64'h80) covered[0][low[0] ? 0 : 1] = 1'b1;
+  low = state.o2 & 64'hFF;
+  if (low == 64'h7F || low == 64'h80) covered[1][low[0] ? 0 : 1] = 1'b1;
+endfunction
+
+task automatic test_update_edges();
+  bit         target_covered[2][8][2];
+  bit         offset_covered[2][2];
+  int         offset_errors[3] = '{32'h7F, 32'h80, 32'h81};
+  int         targets_hit;
+  int         offsets_hit;
+  int         prepared;
+  int         blocks;
+  int         mag1;
+  int         mag2;
+  int         difference;
+  int         offset2;
+  int         nominal;
+  int         step;
+  bit         accepted;
+  bit         planned;
+  longint     amplitude[2];
+  longint     target[2];
+
+  foreach (target_covered[branch, k, parity]) target_covered[branch][k][parity] = 1'b0;
+  foreach (offset_covered[branch, edge_index]) offset_covered[branch][edge_index] = 1'b0;
+
+  // Branch 1 1.3 dB above branch 2, so the targets do not move in steps of 256
+  plant.noise_on = 1'b0;
+  plant.set_mismatch(-1.3, 11.0);
+  plant.set_path(0.93, 0.18);
+  make_period();
+  ref_mode = RefPeriodic;
+  cal_step = 1;
+  enable_cal(2, 2);
+  edge_block(accepted);
+  blocks     = 1;
+  mag1       = int'(last_outcome.gain1_mag);
+  mag2       = int'(last_outcome.gain2_mag);
+  difference = int'(last_outcome.gain2_angle) - int'(last_outcome.gain1_angle);
+
+  // Offset edges: one step of 7 from bank offsets whose wrapped error is
+  // 0x7F, 0x80 or 0x81 bank LSB leaves the states on both edges
+  foreach (offset_errors[index]) begin
+    wait_edges(400);
+    disable_cal();
+    wait_edges(400);
+    offset2 = int'(stimulus_rng.below(65536));
+    load_active(bank_fields(int'(last_update.a1), int'(last_update.a2),
+                            difference + offset2 - offset_errors[index], offset2));
+    wait_edges(4);
+    cal_step = 7;
+    enable_cal(2, 2);
+    edge_block(accepted);
+    blocks++;
+    if (accepted) note_offset_edges(offset_covered);
+  end
+
+  // Amplitude edges, one planned block at a time
+  targets_hit = 0;
+  prepared    = 0;
+  while (targets_hit < 28 && blocks < EdgeBlockLimit) begin
+    mag1    = int'(last_outcome.gain1_mag);
+    mag2    = int'(last_outcome.gain2_mag);
+    planned = plan_target_edge(target_covered, mag1, mag2, nominal, step);
+    if (!planned) begin
+      nominal = plan_odd_states(mag1, mag2);
+      step    = 1;
+      prepared++;
+    end
+    at_next_edge();
+    cal_nominal = nominal;
+    cal_step     = step;
+    amplitude[0] = state.a1;
+    amplitude[1] = state.a2;
+
+    edge_block(accepted);
+    blocks++;
+    if (!accepted) continue;
+
+    // Edges of the block as reported, whatever the plan was
+    target[0] = update_target(cal_nominal, int'(last_outcome.gain1_mag),
+                              int'(last_outcome.gain2_mag));
+    target[1] = update_target(cal_nominal, int'(last_outcome.gain2_mag),
+                              int'(last_outcome.gain1_mag));
+    for (int branch = 0; branch < 2; branch++) begin
+      if (target_edge(amplitude[branch], target[branch], cal_step) &&
+          !target_covered[branch][cal_step][target[branch][0]]) begin
+        target_covered[branch][cal_step][target[branch][0]] = 1'b1;
+        targets_hit++;
+      end
+    end
+    note_offset_edges(offset_covered);
+    if (verbose) begin
+      $display("hds_cal_tb: block %0d, nominal %h, k = %0d, planned %0b, targets %h %h, states %h %h, %0d edges",
+               blocks, 16'(cal_nominal), cal_step, planned, 24'(target[0]), 24'(target[1]),
+               24'(state.a1), 24'(state.a2), targets_hit);
+    end
+  end
+
+  offsets_hit = 0;
+  foreach (offset_covered[branch, edge_index]) begin
+    offsets_hit += int'(offset_covered[branch][edge_index]);
+  end
+  $display("hds_cal_tb: %0d of 28 target edges and %0d of 4 offset edges in %0d blocks (%0d to make the states odd)",
+           targets_hit, offsets_hit, blocks, prepared);
+  for (int branch = 0; branch < 2; branch++) begin
+    for (int k = 1; k <= 7; k++) begin
+      for (int parity = 0; parity < 2; parity++) begin
+        expect_true(target_covered[branch][k][parity],
+                    $sformatf("no block put the a%0d code on an edge of an %s target with k = %0d",
+                              branch + 1, parity != 0 ? "odd" : "even", k));
+      end
+    end
+    for (int edge_index = 0; edge_index < 2; edge_index++) begin
+      expect_true(offset_covered[branch][edge_index],
+                  $sformatf("no block left offset%0d on the 0x%s edge", branch + 1,
+                            edge_index != 0 ? "80" : "7F"));
+    end
+  end
+endtask
+
+// ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
 task automatic run_test(string name);
@@ -597,6 +800,7 @@ task automatic run_test(string name);
     "reset_d0":         test_reset_d0();
     "restart_window":   test_restart_window();
     "thresholds":       test_thresholds();
+    "update_edges":     test_update_edges();
     default:            fail($sformatf("unknown test %s", name));
   endcase
 endtask
