@@ -106,6 +106,46 @@ mutants:
 	  --retests dv/mutants/retests.tsv --waivers dv/mutants/waivers.tsv \
 	  --list dv/tests.list --units "$(MUTANT_UNITS)" --build-dir $(BUILD_DIR)/mutants
 
+# ----------------------------------------------------------------------------
+# Coverage
+# ----------------------------------------------------------------------------
+# Line, branch and cover point coverage from Verilator builds of the top-level
+# bench (both builds) and the unit benches. Every line of the regression list
+# runs, the top lines on the Verilator top-level build, and the data of the
+# passing runs is merged, annotated and reported by unit.
+COV_DIR      = $(BUILD_DIR)/coverage
+COV_FLAGS    = $(VL_FLAGS) --coverage-line --coverage-user
+COV_LIST    ?= dv/tests.list
+COV_TOPS    := $(addprefix coverage-top-,$(BUILDS))
+COV_UNITS   := coverage-unit-arg coverage-unit-asin coverage-unit-cal
+
+.PHONY: coverage $(COV_TOPS) $(COV_UNITS)
+
+coverage: $(COV_TOPS) $(COV_UNITS)
+	python3 dv/coverage/run_coverage.py --list $(COV_LIST) --known dv/known_issues.list \
+	  --build-dir $(COV_DIR) --run-dir $(COV_DIR)/run --data-list $(COV_DIR)/data.list
+	verilator_coverage --write $(COV_DIR)/merged.dat $$(cat $(COV_DIR)/data.list)
+	rm -rf $(COV_DIR)/annotated
+	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-all $(COV_DIR)/merged.dat \
+	  > $(COV_DIR)/annotate.log
+	python3 dv/coverage/coverage_report.py --data $(COV_DIR)/merged.dat \
+	  --exclusions dv/coverage/exclusions.tsv --plan dv/coverage/cover_points.tsv \
+	  --report $(COV_DIR)/report.txt
+
+$(COV_TOPS): coverage-top-%:
+	mkdir -p $(COV_DIR)
+	verilator $(COV_FLAGS) --top-module hds_tb $(foreach p,$(PARAMS_$*),-G$(p)) \
+	  -f $(RTL_F_$*) -f $(SVA_F_$*) -f $(TB_F) $(MODEL_C) rtl/lint.vlt dv/tb/hds_tb.vlt \
+	  --Mdir $(COV_DIR)/top-$* > $(COV_DIR)/build-top-$*.log 2>&1 \
+	  || { tail -n 30 $(COV_DIR)/build-top-$*.log; exit 1; }
+
+$(COV_UNITS): coverage-unit-%:
+	mkdir -p $(COV_DIR)
+	verilator $(COV_FLAGS) --top-module $(word 2,$(UNIT_$*)) -f $(RTL_F_default) \
+	  -f $(SVA_F_default) -f $(word 1,$(UNIT_$*)) $(MODEL_C) rtl/lint.vlt \
+	  --Mdir $(COV_DIR)/$* > $(COV_DIR)/build-$*.log 2>&1 \
+	  || { tail -n 30 $(COV_DIR)/build-$*.log; exit 1; }
+
 clean:
 	rm -rf $(BUILD_DIR)
 

@@ -1,0 +1,140 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run_coverage.py : runs the regression on the coverage builds
+# ============================================================================
+"""Runs the lines of the test list on the Verilator builds made for coverage,
+each writing its own coverage data, and lists the data of the passing runs for
+the merge. The top and vtop lines both run on the Verilator top-level build, so
+a test named on both is run once. Check scripts are not run, because they read
+the dumps and add nothing to coverage."""
+
+import argparse
+import concurrent.futures
+import os
+import subprocess
+import sys
+import time
+
+# Bench of the list: binary folder and name
+BINARIES = {
+    "top": ("top-{build}", "Vhds_tb"),
+    "vtop": ("top-{build}", "Vhds_tb"),
+    "arg": ("arg", "Vhds_arg_tb"),
+    "asin": ("asin", "Vhds_asin_tb"),
+    "cal": ("cal", "Vhds_cal_tb"),
+}
+
+
+def read_list(path, with_reason):
+    entries = []
+    with open(path, encoding="utf-8") as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.split("#", 1)[0].strip()
+            if not line:
+                continue
+            words = line.split()
+            if with_reason:
+                if len(words) < 5:
+                    sys.exit(f"{path}:{number}: needs bench build test seed reason")
+                entries.append((tuple(words[:4]), " ".join(words[4:])))
+                continue
+            if len(words) not in (4, 5):
+                sys.exit(f"{path}:{number}: needs bench build test seed [check]")
+            if words[0] not in BINARIES:
+                sys.exit(f"{path}:{number}: unknown bench {words[0]}")
+            entries.append(tuple(words[:4]))
+    return entries
+
+
+def run_key(words):
+    bench, build, test, seed = words
+    return ("top" if bench == "vtop" else bench, build, test, seed)
+
+
+def passed_in_log(path):
+    # Every bench ends with exactly one line "HDS_RESULT PASS" or "HDS_RESULT FAIL"
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        results = [line.split()[1] for line in handle if line.startswith("HDS_RESULT ")]
+    return results == ["PASS"]
+
+
+def run_one(key, build_dir, run_dir, timeout):
+    bench, build, test, seed = key
+    folder, binary = BINARIES[bench]
+    binary = os.path.join(build_dir, folder.format(build=build), binary)
+    out = os.path.abspath(os.path.join(run_dir, "-".join(key)))
+    os.makedirs(out, exist_ok=True)
+    data = os.path.join(out, "coverage.dat")
+    if os.path.exists(data):
+        os.remove(data)
+    command = [binary, f"+HDS_TEST={test}", f"+HDS_OUT={out}", f"+verilator+seed+{seed}",
+               "+verilator+error+limit+1000000", f"+verilator+coverage+file+{data}"]
+    # Tests named random_init start the design from a random two-state value
+    if test.startswith("random_init"):
+        command.append("+verilator+rand+reset+2")
+    start = time.time()
+    note = ""
+    with open(os.path.join(out, "sim.log"), "w", encoding="utf-8") as log:
+        try:
+            result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
+                                    timeout=timeout, check=False)
+            code = result.returncode
+        except subprocess.TimeoutExpired:
+            code, note = -1, f"timed out after {timeout} s"
+        except OSError as error:
+            code, note = -1, str(error)
+    ok = code == 0 and passed_in_log(os.path.join(out, "sim.log"))
+    if ok and not os.path.exists(data):
+        ok, note = False, "wrote no coverage data"
+    return ok, time.time() - start, out, data, note
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", required=True)
+    parser.add_argument("--known", required=True)
+    parser.add_argument("--build-dir", required=True, help="folder of the coverage builds")
+    parser.add_argument("--run-dir", required=True)
+    parser.add_argument("--data-list", required=True, help="written: data files to merge")
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+
+    known = {run_key(key): reason for key, reason in read_list(args.known, with_reason=True)}
+    keys = []
+    for words in read_list(args.list, with_reason=False):
+        key = run_key(words)
+        if key not in keys:
+            keys.append(key)
+    if not keys:
+        sys.exit("no tests in the list")
+
+    start = time.time()
+    passed = failed = known_failed = 0
+    data_files = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {key: pool.submit(run_one, key, args.build_dir, args.run_dir, args.timeout)
+                   for key in keys}
+        for key in keys:
+            ok, seconds, out, data, note = futures[key].result()
+            name = "-".join(key)
+            if ok:
+                passed += 1
+                data_files.append(data)
+                print(f"PASS   {name}  {seconds:6.1f} s")
+            elif key in known:
+                known_failed += 1
+                print(f"KNOWN  {name}  {seconds:6.1f} s  {known[key]}  ({out})")
+            else:
+                failed += 1
+                print(f"FAIL   {name}  {seconds:6.1f} s  {note}  ({out})")
+
+    with open(args.data_list, "w", encoding="utf-8") as handle:
+        handle.write("".join(f"{path}\n" for path in data_files))
+    print(f"coverage runs: {passed} passed, {failed} failed, {known_failed} known issues, "
+          f"{time.time() - start:.0f} s")
+    return 1 if failed or not data_files else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
