@@ -231,7 +231,10 @@ reason        hds_refuse_e  reason of the last refused block, RefuseNone until t
 
 Only the ratio of the two magnitudes is significant. The magnitudes carry no
 common scale, because the feedback path's own gain is unknown and cancels in
-the update.
+the update. A block whose fit is zero (G1 = G2 = 0, for example a feedback
+signal that correlates with neither branch) is refused for quality and
+reports both magnitudes as zero. Its angles have no meaning and carry
+whatever value the vectoring CORDIC leaves for a zero vector.
 
 Every solved block ends at one edge, the outcome edge, at which the fields of
 its outcome change and its event pulse is set. The pulse is high in the cycle
