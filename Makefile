@@ -107,6 +107,22 @@ mutants:
 	  --list dv/tests.list --units "$(MUTANT_UNITS)" --build-dir $(BUILD_DIR)/mutants
 
 # ----------------------------------------------------------------------------
+# Formal proofs
+# ----------------------------------------------------------------------------
+FORMAL_DIR  ?= $(BUILD_DIR)/formal
+FORMAL_JOBS := hds_regs hds_in hds_cal_update
+
+.PHONY: formal $(addprefix formal-,$(FORMAL_JOBS))
+
+formal: $(addprefix formal-,$(FORMAL_JOBS))
+
+$(addprefix formal-,$(FORMAL_JOBS)): formal-%:
+	mkdir -p $(FORMAL_DIR)
+	sby -f -j 2 --prefix $(FORMAL_DIR)/$* dv/formal/$*.sby > $(FORMAL_DIR)/$*.log 2>&1 \
+	  || { grep -E 'DONE|failed|Unreached|ERROR' $(FORMAL_DIR)/$*.log; exit 1; }
+	grep -E 'DONE' $(FORMAL_DIR)/$*.log
+
+# ----------------------------------------------------------------------------
 # Coverage
 # ----------------------------------------------------------------------------
 # Line, branch and cover point coverage from Verilator builds of the top-level

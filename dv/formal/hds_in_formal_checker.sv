@@ -1,0 +1,93 @@
+// ============================================================================
+// hds_in_formal_checker.sv : proved input unit properties, for simulation
+// ============================================================================
+
+module hds_in_formal_checker
+  import hds_pkg::*;
+(
+    // The checker reads only the sideband of the slot
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic          clk,
+    input logic          rst_n,
+    input logic          s_axis_tvalid,
+    input logic          s_axis_tready,
+    input logic          regs_in_enable,
+    input logic          in_regs_saturated,
+    input hds_in_polar_t in_polar_slot
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned CountWidth = 8;
+
+  // ==========================================================================
+  // Beats accepted and slots handed on
+  // ==========================================================================
+  logic                  accept;
+  logic [ InLatency-1:0] accept_line_q;
+  logic [CountWidth-1:0] settled_q;
+  logic [CountWidth-1:0] accepted_q;
+  logic [CountWidth-1:0] left_q;
+  logic [CountWidth-1:0] in_flight;
+  logic [CountWidth-1:0] line_count;
+
+  assign accept    = s_axis_tvalid && s_axis_tready;
+  assign in_flight = accepted_q - left_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_line_q <= '0;
+      settled_q     <= '0;
+      accepted_q    <= '0;
+      left_q        <= '0;
+    end else begin
+      accept_line_q <= {accept_line_q[InLatency-2:0], accept};
+      if (settled_q != CountWidth'(InLatency)) begin
+        settled_q <= settled_q + 1'b1;
+      end
+      accepted_q <= accepted_q + CountWidth'(accept);
+      left_q     <= left_q + CountWidth'(in_polar_slot.side.valid);
+    end
+  end
+
+  always_comb begin
+    line_count = '0;
+    for (int unsigned stage = 0; stage < InLatency; stage++) begin
+      line_count = line_count + CountWidth'(accept_line_q[stage]);
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+  // Every accepted beat leaves once, InLatency edges later
+  a_beats_balance :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_flight == line_count && in_flight <= CountWidth'(InLatency));
+
+  a_beat_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_polar_slot.side.valid == accept_line_q[InLatency-1]);
+
+  a_no_extra_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_polar_slot.side.valid |-> in_flight != '0);
+
+  // Slots from before the first edge after reset carry nothing
+  a_live_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_polar_slot.side.live == (settled_q == CountWidth'(InLatency)));
+
+  a_dead_slot_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !in_polar_slot.side.live |-> in_polar_slot.side == '0);
+
+  a_saturated_output :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_regs_saturated == in_polar_slot.side.saturated);
+
+  a_ready_follows_enable :
+  assert property (@(posedge clk) s_axis_tready == regs_in_enable);
+
+endmodule
+
+bind hds_in hds_in_formal_checker u_formal_checker (.*);

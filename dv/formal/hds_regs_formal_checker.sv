@@ -1,0 +1,437 @@
+// ============================================================================
+// hds_regs_formal_checker.sv : proved register unit properties, for simulation
+// ============================================================================
+
+module hds_regs_formal_checker
+  import hds_pkg::*;
+  import hds_regs_pkg::*;
+#(
+    parameter bit          CAL     = 1'b1,
+    parameter int unsigned LATENCY = 119
+) (
+    // The checker reads only some fields of the structs
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     psel,
+    input logic                                     penable,
+    input logic                                     pwrite,
+    input logic                  [ApbAddrWidth-1:0] paddr,
+    input logic                  [ApbDataWidth-1:0] pwdata,
+    input logic                  [             3:0] pstrb,
+    input logic                                     pready,
+    input logic                                     pslverr,
+    input logic                                     frame_strobe,
+    input logic                                     regs_in_gain_ptr,
+    input logic                                     regs_in_branch_ptr,
+    input hds_gain_bank_t        [             1:0] regs_path_gain_bank,
+    input hds_branch_bank_t      [             1:0] regs_path_branch_bank,
+    input hds_cal_config_t                          regs_cal_config,
+    input logic                                     cal_regs_update_valid,
+    input logic                                     regs_cal_update_ready,
+    input hds_regs_bank_status_t                    bank_status,
+    input hds_regs_bank_write_t                     bank_write,
+    input hds_regs_status_t                         status_q
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // ==========================================================================
+  // Timing of the register section
+  // ==========================================================================
+  localparam int unsigned AgeWidth = 8;
+  localparam int unsigned PrepEdges = 50;
+  localparam int unsigned ReloadAge = LATENCY + 1;
+  localparam int unsigned OpenAge = LATENCY + 2;
+  localparam int unsigned SwapGap = LATENCY + 3;
+  localparam int unsigned WriteWaitMax = LATENCY + 2;
+  localparam int unsigned ReadyWaitMax = LATENCY + 52;
+  localparam logic [AgeWidth-1:0] AgeLimit = AgeWidth'(SwapGap);
+
+  localparam logic [ApbAddrWidth-1:0] CtrlAddr = 12'h010;
+  localparam logic [ApbAddrWidth-1:0] GainShadowAddr = 12'h020;
+  localparam logic [ApbAddrWidth-1:0] A1ShadowAddr = 12'h030;
+  localparam logic [ApbAddrWidth-1:0] A2ShadowAddr = 12'h034;
+  localparam logic [ApbAddrWidth-1:0] Offset1ShadowAddr = 12'h038;
+  localparam logic [ApbAddrWidth-1:0] Offset2ShadowAddr = 12'h03C;
+  localparam int unsigned CalEnBit = 1;
+  localparam int unsigned ArmBit = 2;
+  localparam int unsigned DisarmBit = 3;
+
+  // ==========================================================================
+  // Events that land at the coming edge
+  // ==========================================================================
+  logic                  write_land;
+  logic                  lanes;
+  logic [CoeffWidth-1:0] lane_mask;
+  logic                  gain_land;
+  logic                  a1_land;
+  logic                  a2_land;
+  logic                  offset1_land;
+  logic                  offset2_land;
+  logic                  ctrl_land;
+  logic                  arm_land;
+  logic                  disarm_land;
+  logic                  cal_en_next;
+  logic                  cal_en_change_land;
+  logic                  update_land;
+  logic                  amplitude_land;
+  logic                  strobe_armed;
+
+  assign write_land         = psel && penable && pready && pwrite && !pslverr;
+  assign lanes              = (pstrb[1:0] != 2'b00);
+  assign lane_mask          = {{8{pstrb[1]}}, {8{pstrb[0]}}};
+  assign gain_land          = write_land && lanes && (paddr == GainShadowAddr);
+  assign a1_land            = write_land && lanes && (paddr == A1ShadowAddr);
+  assign a2_land            = write_land && lanes && (paddr == A2ShadowAddr);
+  assign offset1_land       = write_land && lanes && (paddr == Offset1ShadowAddr);
+  assign offset2_land       = write_land && lanes && (paddr == Offset2ShadowAddr);
+  assign ctrl_land          = write_land && pstrb[0] && (paddr == CtrlAddr);
+  assign arm_land           = ctrl_land && pwdata[ArmBit];
+  assign disarm_land        = ctrl_land && pwdata[DisarmBit];
+
+  assign cal_en_next        = ctrl_land ? pwdata[CalEnBit] : regs_cal_config.enable;
+  assign cal_en_change_land = (cal_en_next != regs_cal_config.enable);
+  assign update_land        = cal_regs_update_valid && regs_cal_update_ready && !cal_en_change_land;
+  assign amplitude_land     = a1_land || a2_land || update_land;
+  assign strobe_armed       = frame_strobe && (arm_land || (bank_status.armed && !disarm_land));
+
+  // Shadow field under the address, after the write
+  hds_gain_bank_t                    gain_shadow;
+  hds_gain_bank_t                    gain_active;
+  hds_branch_bank_t                  branch_shadow;
+  hds_branch_bank_t                  branch_active;
+  logic             [CoeffWidth-1:0] shadow_field;
+  logic             [CoeffWidth-1:0] written;
+
+  assign gain_shadow   = regs_path_gain_bank[!regs_in_gain_ptr];
+  assign gain_active   = regs_path_gain_bank[regs_in_gain_ptr];
+  assign branch_shadow = regs_path_branch_bank[!regs_in_branch_ptr];
+  assign branch_active = regs_path_branch_bank[regs_in_branch_ptr];
+
+  always_comb begin
+    shadow_field = gain_shadow.gain;
+    if (paddr == A1ShadowAddr) begin
+      shadow_field = branch_shadow.a1;
+    end
+    if (paddr == A2ShadowAddr) begin
+      shadow_field = branch_shadow.a2;
+    end
+    if (paddr == Offset1ShadowAddr) begin
+      shadow_field = branch_shadow.offset1;
+    end
+    if (paddr == Offset2ShadowAddr) begin
+      shadow_field = branch_shadow.offset2;
+    end
+  end
+
+  assign written = (shadow_field & ~lane_mask) | (pwdata[CoeffWidth-1:0] & lane_mask);
+
+  // ==========================================================================
+  // Reference state
+  // ==========================================================================
+  logic                live_q;
+  logic                check;
+  logic                gain_ptr_q;
+  logic                branch_ptr_q;
+  logic                cal_en_q;
+  logic [AgeWidth-1:0] gain_age_q;
+  logic [AgeWidth-1:0] branch_age_q;
+  logic [AgeWidth-1:0] prep_left_q;
+  logic                pending_q;
+  logic [AgeWidth-1:0] write_wait_q;
+  logic [AgeWidth-1:0] ready_wait_q;
+  logic                gain_flip;
+  logic                branch_flip;
+  logic                cal_en_change;
+  logic [AgeWidth-1:0] gain_age;
+  logic [AgeWidth-1:0] branch_age;
+  logic                commit_land;
+  logic                prep_store;
+  logic                gain_reload;
+  logic                branch_reload;
+
+  assign check = rst_n && live_q;
+  assign gain_flip = check && (regs_in_gain_ptr != gain_ptr_q);
+  assign branch_flip = check && (regs_in_branch_ptr != branch_ptr_q);
+  assign cal_en_change = check && (regs_cal_config.enable != cal_en_q);
+  assign gain_age = gain_flip ? '0 : (gain_age_q == AgeLimit) ? AgeLimit : gain_age_q + 1'b1;
+  assign branch_age = branch_flip ? '0 :
+      (branch_age_q == AgeLimit) ? AgeLimit : branch_age_q + 1'b1;
+  assign commit_land = pending_q && (prep_left_q == AgeWidth'(1'b1)) && !cal_en_change_land;
+  assign prep_store = (prep_left_q == AgeWidth'(1'b1)) && !amplitude_land && !cal_en_change_land;
+  assign gain_reload = (gain_age == AgeWidth'(ReloadAge));
+  assign branch_reload = (branch_age == AgeWidth'(ReloadAge)) ||
+      (cal_en_change && (branch_age >= AgeWidth'(OpenAge)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q       <= 1'b0;
+      gain_ptr_q   <= 1'b0;
+      branch_ptr_q <= 1'b0;
+      cal_en_q     <= 1'b0;
+      gain_age_q   <= AgeLimit;
+      branch_age_q <= AgeLimit;
+    end else begin
+      live_q       <= 1'b1;
+      gain_ptr_q   <= regs_in_gain_ptr;
+      branch_ptr_q <= regs_in_branch_ptr;
+      cal_en_q     <= regs_cal_config.enable;
+      gain_age_q   <= gain_age;
+      branch_age_q <= branch_age;
+    end
+  end
+
+  // Preparation runs from the landing of a1 or a2 at w to the store at w + 50
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prep_left_q <= '0;
+      pending_q   <= 1'b0;
+    end else begin
+      if (amplitude_land) begin
+        prep_left_q <= AgeWidth'(PrepEdges);
+      end else if (cal_en_change_land) begin
+        prep_left_q <= '0;
+      end else if (prep_left_q != '0) begin
+        prep_left_q <= prep_left_q - 1'b1;
+      end
+      if (update_land) begin
+        pending_q <= 1'b1;
+      end else if (commit_land || cal_en_change_land) begin
+        pending_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_wait_q <= '0;
+      ready_wait_q <= '0;
+    end else begin
+      write_wait_q <= (psel && penable && !pready) ? write_wait_q + 1'b1 : '0;
+      ready_wait_q <= (regs_cal_config.enable && !regs_cal_update_ready) ? ready_wait_q + 1'b1 : '0;
+    end
+  end
+
+  // ==========================================================================
+  // Swap decisions of the datasheet table
+  // ==========================================================================
+  logic gain_decided_q;
+  logic branch_decided_q;
+  logic armed_model_q;
+  logic armed_model_seen;
+  logic gain_open;
+  logic branch_ready_now;
+  logic gain_decide;
+  logic branch_decide;
+  logic missed_set;
+
+  assign armed_model_seen = arm_land || (armed_model_q && !disarm_land);
+  assign gain_open = (gain_age >= AgeWidth'(ReloadAge)) && !gain_decided_q;
+  assign branch_ready_now = (branch_age >= AgeWidth'(ReloadAge)) && !branch_decided_q &&
+      (prep_left_q == '0) && !a1_land && !a2_land && !cal_en_change_land;
+  assign gain_decide = frame_strobe && armed_model_seen && gain_open &&
+      (cal_en_next || branch_ready_now);
+  assign branch_decide = (frame_strobe && armed_model_seen && gain_open && !cal_en_next &&
+                          branch_ready_now) || commit_land;
+  assign missed_set = frame_strobe && armed_model_seen && !gain_decide;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gain_decided_q   <= 1'b0;
+      branch_decided_q <= 1'b0;
+      armed_model_q    <= 1'b0;
+    end else begin
+      gain_decided_q   <= gain_decide;
+      branch_decided_q <= branch_decide;
+      armed_model_q    <= armed_model_seen && !gain_decide;
+    end
+  end
+
+  a_armed_model :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_status.armed == armed_model_q);
+
+  a_gain_swap_table :
+  assert property (@(posedge clk) disable iff (!rst_n) gain_decide |-> ##2 gain_flip);
+
+  a_branch_swap_table :
+  assert property (@(posedge clk) disable iff (!rst_n) branch_decide |-> ##2 branch_flip);
+
+  a_gain_swap_decided :
+  assert property (@(posedge clk) disable iff (!rst_n) gain_flip |-> $past(gain_decided_q));
+
+  a_branch_swap_decided :
+  assert property (@(posedge clk) disable iff (!rst_n) branch_flip |-> $past(branch_decided_q));
+
+  a_missed_status :
+  assert property (@(posedge clk) disable iff (!rst_n) missed_set |=> status_q.missed);
+
+  a_missed_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) check && $rose(
+      status_q.missed
+  ) |-> $past(
+      missed_set
+  ));
+
+  a_swap_done_status :
+  assert property (@(posedge clk) disable iff (!rst_n) gain_flip |-> status_q.swap_done);
+
+  a_swap_done_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) check && $rose(
+      status_q.swap_done
+  ) |-> gain_flip);
+
+  // ==========================================================================
+  // Swaps
+  // ==========================================================================
+  a_gain_swap_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) gain_flip |=> !gain_flip [* SwapGap - 1]);
+
+  a_branch_swap_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      branch_flip |=> !branch_flip [* SwapGap - 1]);
+
+  a_gain_reload_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gain_flip |-> ##(ReloadAge) gain_shadow == gain_active);
+
+  a_branch_reload_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      branch_flip |-> ##(ReloadAge) branch_shadow == branch_active);
+
+  a_branch_swap_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) branch_flip && $past(
+      check
+  ) |-> $past(
+      (strobe_armed && !cal_en_next) || commit_land, 2
+  ));
+
+  a_armed_cleared_by_swap :
+  assert property (@(posedge clk) disable iff (!rst_n) gain_flip |-> !$past(bank_status.armed));
+
+  // ==========================================================================
+  // Calibration updates
+  // ==========================================================================
+  // A kept update commits 51 edges after its handshake unless CAL_EN changes
+  a_update_commits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_land ##1 !cal_en_change_land [* PrepEdges] |-> ##2 branch_flip);
+
+  a_commit_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) branch_flip && cal_en_q && $past(
+      check
+  ) |-> $past(
+      commit_land, 2
+  ));
+
+  a_pending_model :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bank_status.cal_pending == pending_q && (!pending_q || regs_cal_config.enable));
+
+  a_preparing_model :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bank_status.preparing == (prep_left_q != '0));
+
+  a_update_ready_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) check |-> regs_cal_update_ready == (CAL &&
+      regs_cal_config.enable && !bank_status.branch_closed && !pending_q));
+
+  a_update_ready_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_cal_update_ready |-> branch_age >= AgeWidth'(ReloadAge) ##1 !branch_flip);
+
+  a_update_ready_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_cal_config.enable && !regs_cal_update_ready |-> ready_wait_q < AgeWidth'(ReadyWaitMax));
+
+  // ==========================================================================
+  // APB writes to the shadows
+  // ==========================================================================
+  a_gain_write_lands :
+  assert property (@(posedge clk) disable iff (!rst_n) gain_land |=> !gain_flip && $past(
+      written
+  ) == gain_shadow.gain && gain_age >= AgeWidth'(OpenAge));
+
+  a_a1_write_lands :
+  assert property (@(posedge clk) disable iff (!rst_n) a1_land |=> !branch_flip && $past(
+      written
+  ) == branch_shadow.a1 && branch_age >= AgeWidth'(OpenAge));
+
+  a_a2_write_lands :
+  assert property (@(posedge clk) disable iff (!rst_n) a2_land |=> !branch_flip && $past(
+      written
+  ) == branch_shadow.a2 && branch_age >= AgeWidth'(OpenAge));
+
+  a_offset1_write_lands :
+  assert property (@(posedge clk) disable iff (!rst_n) offset1_land |=> !branch_flip && $past(
+      written
+  ) == branch_shadow.offset1 && branch_age >= AgeWidth'(OpenAge));
+
+  a_offset2_write_lands :
+  assert property (@(posedge clk) disable iff (!rst_n) offset2_land |=> !branch_flip && $past(
+      written
+  ) == branch_shadow.offset2 && branch_age >= AgeWidth'(OpenAge));
+
+  a_branch_write_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      a1_land || a2_land || offset1_land || offset2_land |-> !regs_cal_config.enable);
+
+  a_bank_write_completes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bank_write.field != FieldNone |-> write_land);
+
+  a_write_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      psel && penable && !pready |-> write_wait_q < AgeWidth'(WriteWaitMax));
+
+  // Shadow writes end in error only as the error table gives
+  logic shadow_write_done;
+
+  assign shadow_write_done = psel && penable && pready && pwrite;
+
+  a_gain_write_no_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shadow_write_done && paddr == GainShadowAddr |-> !pslverr);
+
+  a_offset_write_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shadow_write_done && (paddr == Offset1ShadowAddr || paddr == Offset2ShadowAddr)
+      |-> pslverr == regs_cal_config.enable);
+
+  a_amplitude_write_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shadow_write_done && (paddr == A1ShadowAddr || paddr == A2ShadowAddr)
+      |-> pslverr == (regs_cal_config.enable || written == '0));
+
+  // Shadow contents change only where something lands in them
+  a_gain_shadow_source :
+  assert property (@(posedge clk) disable iff (!rst_n) check && !gain_flip && $changed(
+      gain_shadow
+  ) |-> $past(
+      gain_land
+  ) || gain_reload);
+
+  a_branch_fields_source :
+  assert property (@(posedge clk) disable iff (!rst_n) check && !branch_flip && $changed(
+      {branch_shadow.a1, branch_shadow.a2, branch_shadow.offset1, branch_shadow.offset2}
+  ) |-> $past(
+      a1_land || a2_land || offset1_land || offset2_land || update_land
+  ) || branch_reload);
+
+  a_branch_derived_source :
+  assert property (@(posedge clk) disable iff (!rst_n) check && !branch_flip && $changed(
+      {branch_shadow.upper, branch_shadow.lower, branch_shadow.diff, branch_shadow.recip1,
+       branch_shadow.recip1_shift, branch_shadow.recip2, branch_shadow.recip2_shift}
+  ) |-> $past(
+      prep_store
+  ) || branch_reload);
+
+  a_enable_reload :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cal_en_change && branch_age >= AgeWidth'(OpenAge) |-> branch_shadow == branch_active);
+
+endmodule
+
+bind hds_regs hds_regs_formal_checker #(
+    .CAL    (CAL),
+    .LATENCY(LATENCY)
+) u_formal_checker (.*);
