@@ -48,9 +48,14 @@ calibrates that mismatch from an observation receiver.
 make lint    # Verilator -Wall and slang on both builds
 make elab    # structural elaboration: no latch, loop, undriven or multiply driven net
 make test    # unit and top-level regression, prints "N passed, N failed"
+make mutants # planted one-line faults, each against the test that must catch it
+make formal  # SymbiYosys proofs of the banks, the input stage and the update handshake
+make coverage # line, branch and cover point coverage under Verilator
+make synth   # synthesis of the default build at the slow corner, 80 MHz
 ```
 
-`make test` is the test command, and `.ci/run` runs all three. The tools
+`make test` is the test command. `.ci/run` runs lint, elab, mutants, formal,
+coverage and test. The tools
 behind each step and their commands are described in `tools/README.rst`.
 
 ## Documents
@@ -97,6 +102,37 @@ Area by unit from `make synth`, in the default build:
 and hds_cal, the top-level tests of both builds under the simulator, and a
 subset under Verilator, including runs from a random initial state.
 
+## Verification
+
+The testbench is class-based SystemVerilog with a scoreboard that predicts
+every output slot from a bit-exact C model of the specification, bounded by a
+real-valued model, and runs under the simulator and under Verilator. The hds_arg,
+hds_asin and hds_cal units have benches of their own. NumPy scripts recompute
+the phase accuracy, the recombination EVM and the adjacent-channel error from
+the dumped outputs. Bound checkers carry the concurrent assertions of every
+unit.
+
+`make mutants` applies 30 deliberate one-line faults (`dv/mutants/mutants.tsv`)
+to copies of the RTL, each against its test: 29 are caught and one, M32, is
+waived with its reason in `dv/mutants/waivers.tsv`.
+
+`make formal` proves with SymbiYosys (k-induction, induction length 4 to 6)
+that the active copy of a bank is never written, that a swapped copy keeps its
+contents until its reload at L + 1 edges after the swap, that swaps, the armed
+state and MISSED follow the frame-strobe table and the commit, that every APB
+write to a shadow lands once and a held write waits at most L + 2 cycles, that
+every calibration update commits exactly once, that `irq` is the OR of the
+enabled status bits, and that hds_in neither drops nor duplicates a beat. The
+hds_regs proofs run at the shipped latencies 119 and 100 and at 6. Cover tasks
+reach every event and both wait bounds. Every property also runs as a
+concurrent assertion in simulation.
+
+`make coverage` builds the benches with Verilator's line and user coverage,
+runs the whole regression list on them and reports the RTL's line and branch
+coverage by unit, after the exclusions in `dv/coverage/exclusions.tsv`, each
+with its reason. It fails below 90 % or when a cover point of the test plan
+(`dv/coverage/cover_points.tsv`) has no hit.
+
 ## Known issues
 
 - No layout has been run. `make pnr` does not exist yet, so routing, hold
@@ -105,8 +141,10 @@ subset under Verilator, including runs from a random initial state.
   estimate, which the netlist timed before repair does not confirm.
 - Synthesis leaves one tie-high net driving about 19,800 pins, above the
   kit's fan-out and load limits. The layout must split it.
-- `make coverage` and `make formal` are not built, so line and branch coverage
-  and the formal proofs of the statement of work are not measured.
+- Mutant M32, a rounding fault in hds_cal's vectoring CORDIC, is waived. It
+  moves a reported gain angle by 2 LSB in half the blocks, and the calibration
+  section bounds the angles only to 2 LSB, so it shows only where the CORDIC's
+  own error adds to it. No test reached such a block.
 - A few stages hold a carry chain of 21 or 22 bits, one or two bits past the
   stage rule: the Newton subtract and the square-root remainder in hds_arg, and
   the arcsine compare, angle update and output in hds_asin. Synthesis meets the
