@@ -706,6 +706,120 @@ class hds_cal_sums_latch_test extends hds_cal_test;
 endclass
 
 // ----------------------------------------------------------------------------
+// cal_update_discard: a write that clears CAL_EN lands at the edge that takes
+// an accepted block's update, one edge before it and one edge after it. No
+// update is committed, and the branch shadow holds the active set again.
+// ----------------------------------------------------------------------------
+class hds_cal_update_discard_test extends hds_cal_test;
+  function new();
+    super.new("cal_update_discard");
+  endfunction
+
+  task read_shadow(output bank_fields_t fields);
+    bit [31:0] value;
+    env.apb.read(RegA1Shadow, value);
+    fields.a1 = value[15:0];
+    env.apb.read(RegA2Shadow, value);
+    fields.a2 = value[15:0];
+    env.apb.read(RegOffset1Shadow, value);
+    fields.offset1 = value[15:0];
+    env.apb.read(RegOffset2Shadow, value);
+    fields.offset2 = value[15:0];
+  endtask
+
+  // No update pending or prepared, the branch bank open and not swapped
+  task check_bank_quiet(bit [31:0] earlier, string what);
+    bit [31:0] value;
+    env.apb.read(RegBankStatus, value);
+    check(!value[BankCalPending] && !value[BankPreparing] && !value[BankBranchClosed] &&
+          value[BankBranchPtr] == earlier[BankBranchPtr],
+          $sformatf("%s: BANK_STATUS 0x%02h, branch pointer before %0d", what, value[7:0],
+                    earlier[BankBranchPtr]));
+  endtask
+
+  virtual task run();
+    block_t          block;
+    hds_cal_solution solution;
+    bank_fields_t    earlier;
+    bank_fields_t    later;
+    bank_fields_t    shadow;
+    bit [31:0]       count_before;
+    bit [31:0]       count_after;
+    bit [31:0]       bank_before;
+    longint unsigned handshake;
+    longint unsigned change_edge;
+    int              offsets[3] = '{0, -1, 1};
+    string           what;
+
+    start(5, 5, 1);
+    set_plant(0.7, -8.0, rng.uniform(), 1.2);
+    enable_cal();
+
+    // A first block shows the update taken at the edge after the outcome edge
+    run_accepted(1, 1);
+
+    foreach (offsets[index]) begin
+      next_block(block);
+      if (block.f == 0) break;
+      solution = new();
+      solution.compute(block.sums, min_quality);
+      if (solution.reason != 0 || !solution.exact_quality) begin
+        fail($sformatf("block ending at edge %0d is not clearly accepted by the model (reason %0d)",
+                       block.f, solution.reason));
+        break;
+      end
+      handshake   = block.f + longint'(OutcomeAccepted) + 1;
+      change_edge = longint'(handshake) + longint'(offsets[index]);
+      what        = offsets[index] > 0 ?
+                    $sformatf("CAL_EN cleared at the handshake edge +%0d", offsets[index]) :
+                    $sformatf("CAL_EN cleared at the handshake edge %0d", offsets[index]);
+      read_active(earlier);
+      env.apb.read(RegCalCount, count_before);
+      env.apb.read(RegBankStatus, bank_before);
+      irqs.rises.delete();
+
+      env.apb.write_at(change_edge, RegCtrl, CtrlEnable);
+      check(env.apb.last_done_edge == change_edge,
+            $sformatf("%s: the write completed at edge %0d, not %0d", what,
+                      env.apb.last_done_edge, change_edge));
+      note($sformatf("%s: block end %0d, handshake edge %0d, write at edge %0d", what, block.f,
+                     handshake, change_edge));
+
+      // Right after the change the shadow holds the active set
+      check_bank_quiet(bank_before, {what, ", just after"});
+      read_shadow(shadow);
+      check(shadow == earlier,
+            $sformatf("%s: shadow a1 0x%04h a2 0x%04h offsets 0x%04h 0x%04h, active a1 0x%04h a2 0x%04h offsets 0x%04h 0x%04h",
+                      what, shadow.a1, shadow.a2, shadow.offset1, shadow.offset2, earlier.a1,
+                      earlier.a2, earlier.offset1, earlier.offset2));
+
+      // Past the edge at which a commit would have swapped and reopened the bank
+      wait_edge(handshake + PrepareEdges + env.cfg.latency + 8);
+      check_bank_quiet(bank_before, {what, ", after the commit's time"});
+      read_active(later);
+      check(later == earlier, $sformatf("%s: the active branch set changed", what));
+      env.apb.read(RegCalCount, count_after);
+      check(count_after[15:0] == count_before[15:0] + 16'd1 &&
+            count_after[31:16] == count_before[31:16],
+            $sformatf("%s: CAL_COUNT 0x%08h before, 0x%08h after, one accepted block expected",
+                      what, count_before, count_after));
+      check(irqs.rises.size() == 1 && irqs.rises[0] == handshake,
+            $sformatf("%s: CAL_ACCEPT not raised at edge %0d alone", what, handshake));
+      accepted_total++;
+      blocks_checked++;
+
+      // Calibration on again, its state loaded from the active set
+      enable_cal();
+    end
+
+    // A later block commits a step from the active set, so nothing of the
+    // discarded updates remains
+    run_accepted(1, 1);
+    report();
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
 // Factory
 // ----------------------------------------------------------------------------
 function automatic hds_base_test create_test(string name);
@@ -770,6 +884,10 @@ function automatic hds_base_test create_test(string name);
     end
     "cal_recombine":         begin
       hds_cal_recombine_test test = new();
+      return test;
+    end
+    "cal_update_discard":    begin
+      hds_cal_update_discard_test test = new();
       return test;
     end
     "cal_sums_latch":        begin

@@ -781,6 +781,51 @@ task automatic test_update_edges();
 endtask
 
 // ----------------------------------------------------------------------------
+// A fit of zero: each phase pair is held for two pairs, with the feedback y on
+// the first and -y on the second, so P1 = P2 = 0 while Eyy > 0
+// ----------------------------------------------------------------------------
+task automatic test_fit_zero();
+  longint seen_quality;
+  longint seen_refused;
+  longint seen_blocks;
+
+  change_modes(RefRepeated, FbAlternate, 0.0, 0.0);
+  seen_quality = reason_count[1];
+  seen_refused = refused_count;
+  seen_blocks  = sums_model.blocks_completed;
+
+  // A block of 4,096 pairs that starts on an even edge holds whole pairs
+  at_next_edge();
+  if (edge_now % 2 != 0) at_next_edge();
+  cal_delay     = 3;
+  plant_latency = 3;
+  cal_enable    = 1'b1;
+  wait_edges(4);
+  expect_true(block_start() % 2 == 0,
+              $sformatf("block starts at odd edge %0d", block_start()));
+
+  for (int block = 0; block < 2; block++) begin
+    wait_outcomes(1, 7000);
+    expect_true(sums_model.blocks_completed == seen_blocks + block + 1,
+                $sformatf("%0d blocks completed, expected %0d",
+                          sums_model.blocks_completed - seen_blocks, block + 1));
+    expect_true(sums_model.last_sums[SumP1Re] == 0 && sums_model.last_sums[SumP1Im] == 0 &&
+                sums_model.last_sums[SumP2Re] == 0 && sums_model.last_sums[SumP2Im] == 0 &&
+                sums_model.last_sums[SumEyy] > 0 && sums_model.last_sums[SumR11] > 0 &&
+                sums_model.last_sums[SumR22] > 0,
+                "block sums not those of a fit of zero");
+    expect_true(cal_regs_result.reason == RefuseQuality && cal_regs_result.quality == 16'h0,
+                $sformatf("block %0d: reason %0d quality %0d, expected a quality refusal with quality 0",
+                          block, cal_regs_result.reason, cal_regs_result.quality));
+  end
+  expect_true(reason_count[1] == seen_quality + 2 && refused_count == seen_refused + 2 &&
+              accepted_count == 0,
+              $sformatf("%0d quality refusals and %0d accepted blocks, expected 2 and 0",
+                        reason_count[1] - seen_quality, accepted_count));
+  expect_true(handshakes == 0, "an update taken after a fit of zero");
+endtask
+
+// ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
 task automatic run_test(string name);
@@ -801,6 +846,7 @@ task automatic run_test(string name);
     "restart_window":   test_restart_window();
     "thresholds":       test_thresholds();
     "update_edges":     test_update_edges();
+    "fit_zero":         test_fit_zero();
     default:            fail($sformatf("unknown test %s", name));
   endcase
 endtask

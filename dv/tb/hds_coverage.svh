@@ -27,6 +27,7 @@ class hds_coverage;
   int unsigned hits_gap_one;
   int unsigned hits_gap_long;
   int unsigned hits_gap_start;
+  int unsigned hits_gap_start_one;
   int unsigned hits_swap_underflow;
   int unsigned hits_missed_preparing;
   int unsigned hits_held;
@@ -124,6 +125,7 @@ class hds_coverage;
     gap_at_start = at_start;
     gap_cg.sample();
     if (at_start) hits_gap_start++;
+    if (at_start && length == 1) hits_gap_start_one++;
     else if (length == 1) hits_gap_one++;
     else if (length >= 64) hits_gap_long++;
   endfunction
@@ -157,11 +159,13 @@ class hds_coverage;
 
   function string summary();
     return $sformatf({"saturated %0d, upper %0d, lower %0d, zero %0d, gaps of one %0d, long %0d, ",
-                      "at start %0d, swaps with underflow %0d, missed while preparing %0d, ",
-                      "held cycles %0d, PSLVERR unmapped %0d read-only %0d zero %0d ",
+                      "at start %0d (of one %0d), swaps with underflow %0d, ",
+                      "missed while preparing %0d, held cycles %0d, ",
+                      "PSLVERR unmapped %0d read-only %0d zero %0d ",
                       "calibration-owned %0d no-calibration %0d"},
                      hits_saturated, hits_upper, hits_lower, hits_zero, hits_gap_one, hits_gap_long,
-                     hits_gap_start, hits_swap_underflow, hits_missed_preparing, hits_held,
+                     hits_gap_start, hits_gap_start_one, hits_swap_underflow,
+                     hits_missed_preparing, hits_held,
                      hits_apb_error[ApbErrorUnmapped], hits_apb_error[ApbErrorReadOnly],
                      hits_apb_error[ApbErrorZero], hits_apb_error[ApbErrorCalOwned],
                      hits_apb_error[ApbErrorNoCal]);

@@ -109,6 +109,7 @@ class hds_reg_model;
   bit              tracking;
   bit              update_offered;
   bit              take_ready_before;
+  bit              cal_en_toggled;  // CAL_EN changed at the edge before
   bit              irq_before;
   hds_branch_set   commits[$];   // sets committed by calibration, to be read back
   int unsigned     accepts_seen;
@@ -194,6 +195,7 @@ class hds_reg_model;
     cal_quiet_edge     = 0;
     update_offered     = 1'b0;
     take_ready_before  = 1'b0;
+    cal_en_toggled     = 1'b0;
     irq_before         = 1'b0;
     events_set.delete();
     events_maybe.delete();
@@ -466,8 +468,12 @@ class hds_reg_model;
       accepts_seen++;
       status[StCalAccept]       = 1'b1;
       status_known[StCalAccept] = 1'b1;
-      update_offered            = 1'b1;
-      if (take_ready_before) take_update(x - 1);
+      // A change of CAL_EN at the outcome edge withdraws the update, and one
+      // at the edge that takes it discards it
+      if (cal_en && !cal_en_toggled) begin
+        update_offered = 1'b1;
+        if (take_ready_before) take_update(x - 1);
+      end
     end
     irq_before = cycle.irq;
 
@@ -655,6 +661,7 @@ class hds_reg_model;
     // (ready in the cycle that ends at this edge, kept for a take seen late)
     if (tracking && update_offered && take_ready_now && !cal_en_changed) take_update(x);
     take_ready_before = take_ready_now && !cal_en_changed;
+    cal_en_toggled    = cal_en_changed;
 
     // Input underflow: the flag is registered before the status sees it
     if (enable_before && started && !cycle.s_tvalid) begin

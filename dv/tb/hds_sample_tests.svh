@@ -45,10 +45,12 @@ class hds_sample_test extends hds_base_test;
           $sformatf("BUILD parameters 0x%08h", build));
   endtask
 
-  // Pushes a stream drawn from a scenario, envelope within [low, high]
+  // Pushes a stream drawn from a scenario, envelope within [low, high]; the
+  // first beat waits for the scenario's start gap
   task push_stream(hds_stream_scenario scenario, real low, real high);
     for (int unsigned index = 0; index < scenario.beats; index++) begin
-      env.sample.push(hds_stimulus::polar(low, high), scenario.draw_gap());
+      env.sample.push(hds_stimulus::polar(low, high),
+                      index == 0 ? scenario.start_gap : scenario.draw_gap());
     end
   endtask
 
@@ -602,5 +604,123 @@ class hds_underflow_test extends hds_sample_test;
     check(env.coverage.hits_gap_one > 0, "no gap of one cycle");
     check(env.coverage.hits_gap_long > 0, "no long gap");
     check(env.coverage.hits_gap_start > 0, "no gap at the start");
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// start_gap: the scenario's start gap between the enable and the first beat,
+// a gap of exactly one slot among them, and no underflow before the first beat
+// ----------------------------------------------------------------------------
+// Edges that sample tready high before the first accepted beat, measured at
+// the ports after every rise of tready
+class hds_start_probe extends hds_cycle_listener;
+  bit              waiting;
+  longint unsigned ready_edge;
+  int unsigned     gaps[$];
+
+  virtual function void observe(hds_cycle cycle);
+    if (!cycle.rst_n || !cycle.s_tready) begin
+      waiting    = 1'b1;
+      ready_edge = 0;
+      return;
+    end
+    if (!waiting) return;
+    if (ready_edge == 0) ready_edge = cycle.edge_index;
+    if (cycle.accepted()) begin
+      gaps.push_back(32'(cycle.edge_index - ready_edge));
+      waiting = 1'b0;
+    end
+  endfunction
+endclass
+
+class hds_start_gap_test extends hds_sample_test;
+  hds_start_probe start_probe;
+
+  function new();
+    super.new("start_gap");
+  endfunction
+
+  // The enable write lands at edge w, and edge w + 1 is the first to sample
+  // tready high. The driver takes its next queue front one nanosecond after
+  // every edge, so a stream queued between the drive points of edges w - 1
+  // and w offers its first beat for edge w + 1 + start_gap.
+  task enable_with_stream(hds_stream_scenario scenario);
+    longint unsigned enable_edge = env.drive_edge() + 3;
+    fork
+      env.apb.write_at(enable_edge, RegCtrl, CtrlEnable);
+      begin
+        env.wait_until_edge(enable_edge);
+        @(negedge env.sys.clk);
+        push_stream(scenario, 0.0, 32000.0);
+      end
+    join
+    check(env.apb.last_done_edge == enable_edge,
+          $sformatf("enable write completed at edge %0d, not at edge %0d",
+                    env.apb.last_done_edge, enable_edge));
+  endtask
+
+  task run_round(hds_stream_scenario scenario, bit quiet_stream);
+    int unsigned measured = start_probe.gaps.size();
+    note($sformatf("stream of %0d beats, start gap %0d, gaps %0d %%, long gaps %0d %%",
+                   scenario.beats, scenario.start_gap, scenario.gap_percent,
+                   scenario.long_gap_percent));
+    env.wait_sample_idle();
+    enable_with_stream(scenario);
+
+    // Inside a stream without gaps no cycle so far was an underflow
+    if (quiet_stream) begin
+      env.wait_cycles(scenario.start_gap + 20);
+      env.apb.read_expect(RegStatus, 32'h0, 32'h1 << StUnderflow,
+                          "no underflow from the start gap");
+    end
+    env.drain();
+    if (start_probe.gaps.size() != measured + 1) begin
+      fail($sformatf("%0d first beats after the enable, expected one",
+                     start_probe.gaps.size() - measured));
+    end else begin
+      check(start_probe.gaps[$] == scenario.start_gap,
+            $sformatf("first beat %0d slots after the enable, the scenario's start gap is %0d",
+                      start_probe.gaps[$], scenario.start_gap));
+    end
+
+    env.set_enable(1'b0);
+    env.wait_cycles(2);
+    env.apb.write(RegStatus, 32'h1 << StUnderflow);
+  endtask
+
+  virtual task run();
+    hds_stream_scenario scenario = new();
+    int unsigned        fixed_gaps[5] = '{1, 0, 2, 1, 6};
+    int unsigned        wanted;
+    start_probe = new();
+    env.monitor.add_listener(start_probe);
+    env.reset();
+    env.wait_cycles(2);
+
+    // Chosen start gaps, no gaps after the first beat
+    foreach (fixed_gaps[index]) begin
+      wanted = fixed_gaps[index];
+      if ((scenario.randomize() with {
+            start_gap == wanted;
+            beats inside {[500 : 600]};
+            gap_percent == 0;
+            long_gap_percent == 0;
+          }) != 1) begin
+        fail("scenario randomize failed");
+      end
+      run_round(scenario, 1'b1);
+    end
+
+    // Random scenarios
+    repeat (3) begin
+      if ((scenario.randomize() with { beats inside {[500 : 600]}; }) != 1) begin
+        fail("scenario randomize failed");
+      end
+      run_round(scenario, 1'b0);
+    end
+
+    check(start_probe.gaps.size() == 8,
+          $sformatf("%0d streams started, expected 8", start_probe.gaps.size()));
+    check(env.coverage.hits_gap_start_one >= 2, "no gap of one slot before the first beat");
   endtask
 endclass

@@ -52,6 +52,10 @@ package hds_tests_pkg;
         hds_underflow_test test = new();
         return test;
       end
+      "start_gap": begin
+        hds_start_gap_test test = new();
+        return test;
+      end
       "reg_access": begin
         hds_reg_access_test test = new();
         return test;

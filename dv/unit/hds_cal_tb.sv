@@ -27,14 +27,16 @@ module hds_cal_tb;
     RefZeroTwo,    // branch 2 silent
     RefSmall,      // amplitude of a few LSB, sums far below the mantissa width
     RefNearSingular,  // s2 close to a fixed rotation of s1
-    RefPeriodic    // one stored period of 4,096 phase pairs
+    RefPeriodic,   // one stored period of 4,096 phase pairs
+    RefRepeated    // phase pairs as RefPhases, each held from an even edge to the next
   } ref_mode_e;
 
   typedef enum int {
     FbPlant,       // plant output of the paired reference
     FbRandom,      // uniform over the full 16-bit range
     FbZero,        // silent receiver
-    FbCorner       // every component -32768
+    FbCorner,      // every component -32768
+    FbAlternate    // noise at even edges, negated at the next edge
   } fb_mode_e;
 
   // --------------------------------------------------------------------------
@@ -353,13 +355,36 @@ module hds_cal_tb;
     return word;
   endfunction
 
+  // Feedback of the alternating mode: noise of 3,000 LSB, limited to
+  // +-32767 so that its negation is exact
+  function automatic int unsigned alternate_feedback(longint m);
+    int unsigned previous;
+    int          i;
+    int          q;
+    if (m % 2 == 1 && stream_edge[slot(m - 1)] == m - 1) begin
+      previous = stream_fb[slot(m - 1)];
+      i = -int'($signed(previous[15:0]));
+      q = -int'($signed(previous[31:16]));
+    end else begin
+      i = round_sat16(3000.0 * stimulus_rng.gauss());
+      q = round_sat16(3000.0 * stimulus_rng.gauss());
+    end
+    return {q[15:0], i[15:0]};
+  endfunction
+
   // Reference presented at edge n and its feedback, made once
   function automatic void generate_upto(longint n);
     for (longint m = n - 1; m <= n; m++) begin
       if (m >= 0 && stream_edge[slot(m)] != m) begin
         stream_edge[slot(m)] = m;
-        stream_ref[slot(m)]  = make_ref(m);
-        if (ref_mode == RefPeriodic && fb_mode == FbPlant) begin
+        if (ref_mode == RefRepeated && m % 2 == 1 && stream_edge[slot(m - 1)] == m - 1) begin
+          stream_ref[slot(m)] = stream_ref[slot(m - 1)];
+        end else begin
+          stream_ref[slot(m)] = make_ref(m);
+        end
+        if (fb_mode == FbAlternate) begin
+          stream_fb[slot(m)] = alternate_feedback(m);
+        end else if (ref_mode == RefPeriodic && fb_mode == FbPlant) begin
           stream_fb[slot(m)] = period_fb[int'(m % longint'(BlockPairs))];
         end else begin
           stream_fb[slot(m)] = feedback_of(stream_ref[slot(m)]);

@@ -154,7 +154,13 @@ with its reason. It fails below 90 % or when a cover point of the test plan
   adds.
 - The clamp of the arcsine argument to 741,455 in hds_arg has not been reached
   by any test input.
-- The wrap of the 16-bit accepted and refused counters, and a calibration
-  block whose fit is zero or negative, are not tested.
+- The wrap of the 16-bit accepted and refused counters is not tested, and the
+  test of a block with a zero fit does not check the zero magnitudes that it
+  reports.
+- In hds_cal three arms are never reached and are believed unreachable, but
+  are not excluded from coverage: the left-shift limit of the quality
+  exponent, the quality of a negative fit, and the saturation of a rounded
+  amplitude state. The default arm of the solver's operation case is reached
+  only from the power-up value of its unreset operation word.
 - The hds_cal unit bench does not run from a random initial state (the
   top-level tests do).
