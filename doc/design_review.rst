@@ -35,8 +35,8 @@ DR-5    high      A swap closes the old bank. A calibration        The bank is c
                   reload then overwrites half of it, so a mixed    reloaded. APB writes and commits are held, and
                   bank goes live.                                  held writes land after the reload.
 DR-6    high      Calibration disabled mid-solve. The solver       A separate gain bank swapped only by the frame   ``top cal_disable``,
-                  later writes a1, and a calibration swap          strobe. Clearing the calibration enable          ``top gain_armed_cal``
-                  publishes a software edit in mid-frame.          discards the solve and pending update and
+                  later writes a1, and a calibration swap          strobe. Clearing the calibration enable          ``top gain_armed_cal``,
+                  publishes a software edit in mid-frame.          discards the solve and pending update and        ``top cal_update_discard``
                                                                    reloads the branch shadow.
 DR-7    medium    After a short reset in mid-traffic the outputs   A reset-cleared live bit selects a fixed idle    ``top reset_traffic``,
                   carry dropped slots for about 117 cycles, and    pair until live slots arrive, and a reset-       ``top cal_reset_d255``

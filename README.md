@@ -82,23 +82,26 @@ The targets are those of the statement of work.
 | Recombination after calibration | -60 dB, -70 dB | -81.8 dB EVM, -89.4 dB adjacent | `make test` (cal_recombine) |
 | Cartesian amplitude | within 0.01 dB | -0.0007 to +0.0008 dB | `make test` (invariants) |
 | Latency, default and phase-only build | at most 128 | 119 and 100, equal to the BUILD register | `make test` (smoke) |
-| Worst setup slack at 80 MHz, slow corner, synthesis estimate of the layout | not negative | +0.006 ns | `make synth` |
-| Worst setup slack of the netlist before any repair (ideal clock, wires by fan-out) | | -2.75 ns | `make synth` |
-| Cells, area (cells and the two SRAM macros) | | 138,634 cells, 2.42 mm² | `make synth` |
+| Line coverage of the RTL, after exclusions | 90 % | 99.5 % (1454 of 1461) | `make coverage` |
+| Branch coverage of the RTL, after exclusions | 90 % | 99.3 % (564 of 568) | `make coverage` |
+| Cover points of the test plan with a hit | all | 53 of 53 | `make coverage` |
+| Worst setup slack at 80 MHz, slow corner, synthesis estimate of the layout | not negative | +0.04 ns | `make synth` |
+| Worst setup slack of the netlist before any repair (ideal clock, wires by fan-out) | | -2.62 ns | `make synth` |
+| Cells, area (cells and the two SRAM macros) | | 136,654 cells, 2.40 mm² | `make synth` |
 
 Area by unit from `make synth`, in the default build:
 
 | Unit | Cells | Area (µm²) |
 |---|---|---|
-| hds_in | 2,735 | 34,672 |
-| hds_polar | 10,147 | 189,415 |
-| hds_arg | 36,199 | 560,391 |
-| hds_asin | 25,941 | 507,626 |
-| hds_combine | 12,178 | 228,578 |
-| hds_cal (with the SRAM macros) | 43,747 | 788,614 |
-| hds_regs | 7,673 | 106,138 |
+| hds_in | 2,746 | 34,761 |
+| hds_polar | 10,168 | 189,767 |
+| hds_arg | 36,320 | 561,993 |
+| hds_asin | 26,041 | 507,903 |
+| hds_combine | 12,211 | 228,872 |
+| hds_cal (with the SRAM macros) | 41,174 | 766,449 |
+| hds_regs | 7,979 | 109,635 |
 
-`make test` runs 100 regression lines: the unit benches of hds_arg, hds_asin
+`make test` runs 108 regression lines: the unit benches of hds_arg, hds_asin
 and hds_cal, the top-level tests of both builds under the simulator, and a
 subset under Verilator, including runs from a random initial state.
 
