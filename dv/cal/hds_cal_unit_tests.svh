@@ -817,6 +817,11 @@ task automatic test_fit_zero();
     expect_true(cal_regs_result.reason == RefuseQuality && cal_regs_result.quality == 16'h0,
                 $sformatf("block %0d: reason %0d quality %0d, expected a quality refusal with quality 0",
                           block, cal_regs_result.reason, cal_regs_result.quality));
+
+    // Angles of a zero fit carry no specified value, so only the magnitudes are checked
+    expect_true(cal_regs_result.gain1_mag == 16'h0 && cal_regs_result.gain2_mag == 16'h0,
+                $sformatf("block %0d: magnitudes %0d %0d, expected 0 and 0 for a fit of zero",
+                          block, cal_regs_result.gain1_mag, cal_regs_result.gain2_mag));
   end
   expect_true(reason_count[1] == seen_quality + 2 && refused_count == seen_refused + 2 &&
               accepted_count == 0,

@@ -157,9 +157,7 @@ with its reason. It fails below 90 % or when a cover point of the test plan
   adds.
 - The clamp of the arcsine argument to 741,455 in hds_arg has not been reached
   by any test input.
-- The wrap of the 16-bit accepted and refused counters is not tested, and the
-  test of a block with a zero fit does not check the zero magnitudes that it
-  reports.
+- The wrap of the 16-bit accepted and refused counters is not tested.
 - In hds_cal three arms are never reached and are believed unreachable, but
   are not excluded from coverage: the left-shift limit of the quality
   exponent, the quality of a negative fit, and the saturation of a rounded
