@@ -13,24 +13,7 @@ import subprocess
 import sys
 import time
 
-
-def read_list(path, with_reason):
-    entries = []
-    with open(path, encoding="utf-8") as handle:
-        for number, raw in enumerate(handle, 1):
-            line = raw.split("#", 1)[0].strip()
-            if not line:
-                continue
-            words = line.split()
-            if with_reason:
-                if len(words) < 5:
-                    sys.exit(f"{path}:{number}: needs bench build test seed reason")
-                entries.append((tuple(words[:4]), " ".join(words[4:])))
-            else:
-                if len(words) not in (4, 5):
-                    sys.exit(f"{path}:{number}: needs bench build test seed [check]")
-                entries.append(words)
-    return entries
+from regression import log_results, read_list
 
 
 def run_one(words, build_dir, prebuilt):
@@ -49,20 +32,13 @@ def run_one(words, build_dir, prebuilt):
         command.append("RANDOM_STATE=1")
     with open(os.path.join(out, "sim.log"), "w", encoding="utf-8") as log:
         result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, check=False)
-    ok = result.returncode == 0 and passed_in_log(os.path.join(out, "sim.log"))
+    ok = result.returncode == 0 and log_results(os.path.join(out, "sim.log")) == ["PASS"]
     if ok and check:
         with open(os.path.join(out, "check.log"), "w", encoding="utf-8") as log:
             result = subprocess.run([sys.executable, check, out], stdout=log,
                                     stderr=subprocess.STDOUT, check=False)
         ok = result.returncode == 0
     return name, ok, time.time() - start, out
-
-
-def passed_in_log(path):
-    # Every bench ends with exactly one line "HDS_RESULT PASS" or "HDS_RESULT FAIL"
-    with open(path, encoding="utf-8", errors="replace") as handle:
-        results = [line.split()[1] for line in handle if line.startswith("HDS_RESULT ")]
-    return results == ["PASS"]
 
 
 def main():

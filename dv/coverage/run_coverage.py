@@ -15,6 +15,9 @@ import subprocess
 import sys
 import time
 
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+from regression import log_results, read_list  # noqa: E402
+
 # Bench of the list: binary folder and name
 BINARIES = {
     "top": ("top-{build}", "Vhds_tb"),
@@ -25,37 +28,19 @@ BINARIES = {
 }
 
 
-def read_list(path, with_reason):
+def read_tests(path):
+    """The list's lines as (bench, build, test, seed), for benches with a build."""
     entries = []
-    with open(path, encoding="utf-8") as handle:
-        for number, raw in enumerate(handle, 1):
-            line = raw.split("#", 1)[0].strip()
-            if not line:
-                continue
-            words = line.split()
-            if with_reason:
-                if len(words) < 5:
-                    sys.exit(f"{path}:{number}: needs bench build test seed reason")
-                entries.append((tuple(words[:4]), " ".join(words[4:])))
-                continue
-            if len(words) not in (4, 5):
-                sys.exit(f"{path}:{number}: needs bench build test seed [check]")
-            if words[0] not in BINARIES:
-                sys.exit(f"{path}:{number}: unknown bench {words[0]}")
-            entries.append(tuple(words[:4]))
+    for words in read_list(path, with_reason=False):
+        if words[0] not in BINARIES:
+            sys.exit(f"{path}: unknown bench {words[0]}")
+        entries.append(tuple(words[:4]))
     return entries
 
 
 def run_key(words):
     bench, build, test, seed = words
     return ("top" if bench == "vtop" else bench, build, test, seed)
-
-
-def passed_in_log(path):
-    # Every bench ends with exactly one line "HDS_RESULT PASS" or "HDS_RESULT FAIL"
-    with open(path, encoding="utf-8", errors="replace") as handle:
-        results = [line.split()[1] for line in handle if line.startswith("HDS_RESULT ")]
-    return results == ["PASS"]
 
 
 def run_one(key, build_dir, run_dir, timeout):
@@ -83,7 +68,7 @@ def run_one(key, build_dir, run_dir, timeout):
             code, note = -1, f"timed out after {timeout} s"
         except OSError as error:
             code, note = -1, str(error)
-    ok = code == 0 and passed_in_log(os.path.join(out, "sim.log"))
+    ok = code == 0 and log_results(os.path.join(out, "sim.log")) == ["PASS"]
     if ok and not os.path.exists(data):
         ok, note = False, "wrote no coverage data"
     return ok, time.time() - start, out, data, note
@@ -102,7 +87,7 @@ def main():
 
     known = {run_key(key): reason for key, reason in read_list(args.known, with_reason=True)}
     keys = []
-    for words in read_list(args.list, with_reason=False):
+    for words in read_tests(args.list):
         key = run_key(words)
         if key not in keys:
             keys.append(key)

@@ -30,6 +30,9 @@ import subprocess
 import sys
 import time
 
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+from regression import log_results, read_list  # noqa: E402
+
 WINDOW = 300  # lines that a recorded line may have moved
 MAX_WAIVED = 2
 PASSING = {"killed", "equivalent", "waived"}
@@ -91,15 +94,10 @@ def read_retests(path):
 
 
 def read_tests(path):
-    tests = {}
     if not os.path.exists(path):
         sys.exit(f"no regression list {path}")
-    with open(path, encoding="utf-8") as handle:
-        for raw in handle:
-            words = raw.split("#", 1)[0].split()
-            if len(words) in (4, 5):
-                tests[" ".join(words[:4])] = words[4] if len(words) == 5 else None
-    return tests
+    return {" ".join(words[:4]): words[4] if len(words) == 5 else None
+            for words in read_list(path, with_reason=False)}
 
 
 def make_settings(root):
@@ -207,9 +205,7 @@ def run_test(root, test, check, folder, overrides, timeout):
             os.killpg(process.pid, 9)
             process.wait()
             return "timeout", time.time() - start
-    with open(log, encoding="utf-8", errors="replace") as handle:
-        results = [line.split()[1] for line in handle
-                   if line.startswith("HDS_RESULT ") and len(line.split()) > 1]
+    results = log_results(log)
     if not results:
         return "no-result", time.time() - start
     if results != ["PASS"] or code != 0:
