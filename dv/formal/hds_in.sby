@@ -22,9 +22,11 @@ prep -top hds_in_formal
 [file files.f]
 hds_pkg.sv
 hds_in.sv
+hds_in_reference.sv
 hds_in_formal.sv
 
 [files]
 rtl/hds_pkg.sv
 rtl/hds_in.sv
+dv/formal/hds_in_reference.sv
 dv/formal/hds_in_formal.sv

@@ -72,44 +72,34 @@ module hds_in_formal
   logic                  settled;
   logic                  started_q;
   logic                  underflow_q;
-  logic [CountWidth-1:0] accepted_q;
-  logic [CountWidth-1:0] left_q;
   logic [CountWidth-1:0] in_flight;
   logic [CountWidth-1:0] line_count;
 
   assign accept  = s_axis_tvalid && s_axis_tready;
   assign settled = (settled_q == CountWidth'(InLatency));
 
+  hds_in_reference u_reference (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .accept       (accept),
+      .slot_valid   (in_polar_slot.side.valid),
+      .accept_line_q(accept_line_q),
+      .settled_q    (settled_q),
+      .in_flight    (in_flight),
+      .line_count   (line_count)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      accept_line_q     <= '0;
       gain_tag_line_q   <= '0;
       branch_tag_line_q <= '0;
-      settled_q         <= '0;
       started_q         <= 1'b0;
       underflow_q       <= 1'b0;
-      accepted_q        <= '0;
-      left_q            <= '0;
     end else begin
-      accept_line_q     <= {accept_line_q[InLatency-2:0], accept};
       gain_tag_line_q   <= {gain_tag_line_q[InLatency-2:0], regs_in_gain_ptr};
       branch_tag_line_q <= {branch_tag_line_q[InLatency-2:0], regs_in_branch_ptr};
-      if (!settled) begin
-        settled_q <= settled_q + 1'b1;
-      end
-      started_q   <= regs_in_enable && (started_q || accept);
-      underflow_q <= regs_in_enable && started_q && !s_axis_tvalid;
-      accepted_q  <= accepted_q + CountWidth'(accept);
-      left_q      <= left_q + CountWidth'(in_polar_slot.side.valid);
-    end
-  end
-
-  assign in_flight = accepted_q - left_q;
-
-  always_comb begin
-    line_count = '0;
-    for (int unsigned stage = 0; stage < InLatency; stage++) begin
-      line_count = line_count + CountWidth'(accept_line_q[stage]);
+      started_q         <= regs_in_enable && (started_q || accept);
+      underflow_q       <= regs_in_enable && started_q && !s_axis_tvalid;
     end
   end
 

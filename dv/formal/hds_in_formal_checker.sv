@@ -25,36 +25,21 @@ module hds_in_formal_checker
   logic                  accept;
   logic [ InLatency-1:0] accept_line_q;
   logic [CountWidth-1:0] settled_q;
-  logic [CountWidth-1:0] accepted_q;
-  logic [CountWidth-1:0] left_q;
   logic [CountWidth-1:0] in_flight;
   logic [CountWidth-1:0] line_count;
 
-  assign accept    = s_axis_tvalid && s_axis_tready;
-  assign in_flight = accepted_q - left_q;
+  assign accept = s_axis_tvalid && s_axis_tready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      accept_line_q <= '0;
-      settled_q     <= '0;
-      accepted_q    <= '0;
-      left_q        <= '0;
-    end else begin
-      accept_line_q <= {accept_line_q[InLatency-2:0], accept};
-      if (settled_q != CountWidth'(InLatency)) begin
-        settled_q <= settled_q + 1'b1;
-      end
-      accepted_q <= accepted_q + CountWidth'(accept);
-      left_q     <= left_q + CountWidth'(in_polar_slot.side.valid);
-    end
-  end
-
-  always_comb begin
-    line_count = '0;
-    for (int unsigned stage = 0; stage < InLatency; stage++) begin
-      line_count = line_count + CountWidth'(accept_line_q[stage]);
-    end
-  end
+  hds_in_reference u_reference (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .accept       (accept),
+      .slot_valid   (in_polar_slot.side.valid),
+      .accept_line_q(accept_line_q),
+      .settled_q    (settled_q),
+      .in_flight    (in_flight),
+      .line_count   (line_count)
+  );
 
   // ==========================================================================
   // Properties

@@ -35,6 +35,7 @@ hds_regs_closure.sv
 hds_regs_prep.sv
 hds_regs_bank.sv
 hds_regs.sv
+hds_regs_reference.sv
 hds_regs_formal.sv
 
 [files]
@@ -44,4 +45,5 @@ rtl/hds_regs_closure.sv
 rtl/hds_regs_prep.sv
 rtl/hds_regs_bank.sv
 rtl/hds_regs.sv
+dv/formal/hds_regs_reference.sv
 dv/formal/hds_regs_formal.sv

@@ -43,15 +43,11 @@ module hds_regs_formal
   localparam int unsigned CoeffWidth = 16;
 
   // Datasheet addresses and control bits
-  localparam logic [ApbAddrWidth-1:0] CtrlAddr = 12'h010;
   localparam logic [ApbAddrWidth-1:0] GainShadowAddr = 12'h020;
   localparam logic [ApbAddrWidth-1:0] A1ShadowAddr = 12'h030;
   localparam logic [ApbAddrWidth-1:0] A2ShadowAddr = 12'h034;
   localparam logic [ApbAddrWidth-1:0] Offset1ShadowAddr = 12'h038;
   localparam logic [ApbAddrWidth-1:0] Offset2ShadowAddr = 12'h03C;
-  localparam int unsigned CalEnBit = 1;
-  localparam int unsigned ArmBit = 2;
-  localparam int unsigned DisarmBit = 3;
 
   // ==========================================================================
   // Unit under proof
@@ -106,13 +102,119 @@ module hds_regs_formal
   );
 
   // ==========================================================================
+  // Reference timing model
+  // ==========================================================================
+  logic                              armed;
+  hds_gain_bank_t                    gain_shadow;
+  hds_branch_bank_t                  branch_shadow;
+  logic                              check;
+  logic                              write_land;
+  logic                              gain_land;
+  logic                              a1_land;
+  logic                              a2_land;
+  logic                              offset1_land;
+  logic                              offset2_land;
+  logic                              arm_land;
+  logic                              disarm_land;
+  logic                              cal_en_next;
+  logic                              update_land;
+  logic                              strobe_armed;
+  logic             [CoeffWidth-1:0] written;
+  logic                              gain_ptr_q;
+  logic                              branch_ptr_q;
+  logic                              cal_en_q;
+  logic                              gain_flip;
+  logic                              branch_flip;
+  logic                              cal_en_change;
+  logic             [  AgeWidth-1:0] gain_age_q;
+  logic             [  AgeWidth-1:0] branch_age_q;
+  logic             [  AgeWidth-1:0] gain_age;
+  logic             [  AgeWidth-1:0] branch_age;
+  logic                              reload_gain;
+  logic                              reload_branch;
+  logic             [  AgeWidth-1:0] prep_left_q;
+  logic                              pending_q;
+  logic                              commit_land;
+  logic                              prep_store;
+  logic             [  AgeWidth-1:0] write_wait_q;
+  logic             [  AgeWidth-1:0] ready_wait_q;
+  logic                              armed_model_q;
+  logic                              gain_decided_q;
+  logic                              branch_decided_q;
+  logic                              missed_set;
+
+  assign armed         = u_regs.u_bank.armed_q;
+  assign gain_shadow   = gain_bank[!gain_ptr];
+  assign branch_shadow = branch_bank[!branch_ptr];
+
+  hds_regs_reference #(
+      .LATENCY(LATENCY)
+  ) u_reference (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .paddr             (paddr),
+      .pwdata            (pwdata),
+      .pstrb             (pstrb),
+      .pready            (pready),
+      .pslverr           (pslverr),
+      .frame_strobe      (frame_strobe),
+      .armed             (armed),
+      .gain_ptr          (gain_ptr),
+      .branch_ptr        (branch_ptr),
+      .gain_shadow       (gain_shadow),
+      .branch_shadow     (branch_shadow),
+      .cal_en            (cal_config.enable),
+      .update_valid      (cal_regs_update_valid),
+      .update_ready      (update_ready),
+      .check             (check),
+      .write_land        (write_land),
+      .gain_land         (gain_land),
+      .a1_land           (a1_land),
+      .a2_land           (a2_land),
+      .offset1_land      (offset1_land),
+      .offset2_land      (offset2_land),
+      .arm_land          (arm_land),
+      .disarm_land       (disarm_land),
+      .cal_en_next       (cal_en_next),
+      .cal_en_change_land(),
+      .update_land       (update_land),
+      .strobe_armed      (strobe_armed),
+      .written           (written),
+      .gain_ptr_q        (gain_ptr_q),
+      .branch_ptr_q      (branch_ptr_q),
+      .cal_en_q          (cal_en_q),
+      .gain_flip         (gain_flip),
+      .branch_flip       (branch_flip),
+      .cal_en_change     (cal_en_change),
+      .gain_age_q        (gain_age_q),
+      .branch_age_q      (branch_age_q),
+      .gain_age          (gain_age),
+      .branch_age        (branch_age),
+      .gain_reload       (reload_gain),
+      .branch_reload     (reload_branch),
+      .prep_left_q       (prep_left_q),
+      .pending_q         (pending_q),
+      .commit_land       (commit_land),
+      .prep_store        (prep_store),
+      .write_wait_q      (write_wait_q),
+      .ready_wait_q      (ready_wait_q),
+      .armed_model_q     (armed_model_q),
+      .gain_decided_q    (gain_decided_q),
+      .branch_decided_q  (branch_decided_q),
+      .gain_decide       (),
+      .branch_decide     (),
+      .missed_set        (missed_set)
+  );
+
+  // ==========================================================================
   // Reset history
   // ==========================================================================
   // The proof starts in reset, which the initial value of this flag forces
   logic first_q = 1'b1;
-  logic live_q;
   logic live2_q;
-  logic check;
   logic check2;
 
   always_ff @(posedge clk) begin
@@ -121,16 +223,13 @@ module hds_regs_formal
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      live_q  <= 1'b0;
       live2_q <= 1'b0;
     end else begin
-      live_q  <= 1'b1;
-      live2_q <= live_q;
+      live2_q <= check;
     end
   end
 
-  // check: out of reset in this and the previous cycle, check2 also the one before
-  assign check  = rst_n && live_q;
+  // check2: out of reset also in the cycle before the previous one
   assign check2 = check && live2_q;
 
   always_comb begin
@@ -176,7 +275,7 @@ module hds_regs_formal
               (pstrb == pstrb_q));
     end
     if (rst_n && penable) begin
-      assume (live_q && (setup_q || wait_q));
+      assume (check && (setup_q || wait_q));
     end
     if (check && done_q) begin
       assume (!penable);
@@ -212,87 +311,10 @@ module hds_regs_formal
   end
 
   // ==========================================================================
-  // Events that land at the coming edge
-  // ==========================================================================
-  logic                  write_land;
-  logic                  lanes;
-  logic [CoeffWidth-1:0] lane_mask;
-  logic                  gain_land;
-  logic                  a1_land;
-  logic                  a2_land;
-  logic                  offset1_land;
-  logic                  offset2_land;
-  logic                  ctrl_land;
-  logic                  arm_land;
-  logic                  disarm_land;
-  logic                  cal_en_next;
-  logic                  cal_en_change_land;
-  logic                  update_land;
-  logic                  armed;
-  logic                  armed_seen;
-  logic                  strobe_armed;
-
-  assign write_land         = done && pwrite && !pslverr;
-  assign lanes              = (pstrb[1:0] != 2'b00);
-  assign lane_mask          = {{8{pstrb[1]}}, {8{pstrb[0]}}};
-  assign gain_land          = write_land && lanes && (paddr == GainShadowAddr);
-  assign a1_land            = write_land && lanes && (paddr == A1ShadowAddr);
-  assign a2_land            = write_land && lanes && (paddr == A2ShadowAddr);
-  assign offset1_land       = write_land && lanes && (paddr == Offset1ShadowAddr);
-  assign offset2_land       = write_land && lanes && (paddr == Offset2ShadowAddr);
-  assign ctrl_land          = write_land && pstrb[0] && (paddr == CtrlAddr);
-  assign arm_land           = ctrl_land && pwdata[ArmBit];
-  assign disarm_land        = ctrl_land && pwdata[DisarmBit];
-
-  // CAL_EN after the coming edge, and an update taken there that is kept
-  assign cal_en_next        = ctrl_land ? pwdata[CalEnBit] : cal_config.enable;
-  assign cal_en_change_land = (cal_en_next != cal_config.enable);
-  assign update_land        = cal_regs_update_valid && update_ready && !cal_en_change_land;
-
-  // The armed state as the strobe sees it, after a write at the same edge
-  assign armed              = u_regs.u_bank.armed_q;
-  assign armed_seen         = arm_land || (armed && !disarm_land);
-  assign strobe_armed       = frame_strobe && armed_seen;
-
-  // ==========================================================================
-  // Preparation and pending update, from the datasheet timing
-  // ==========================================================================
-  logic [AgeWidth-1:0] prep_left_q;
-  logic                pending_q;
-  logic                amplitude_land;
-  logic                commit_land;
-
-  assign amplitude_land = a1_land || a2_land || update_land;
-  assign commit_land    = pending_q && (prep_left_q == AgeWidth'(1'b1)) && !cal_en_change_land;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prep_left_q <= '0;
-      pending_q   <= 1'b0;
-    end else begin
-      if (amplitude_land) begin
-        prep_left_q <= AgeWidth'(PrepEdges);
-      end else if (cal_en_change_land) begin
-        prep_left_q <= '0;
-      end else if (prep_left_q != '0) begin
-        prep_left_q <= prep_left_q - 1'b1;
-      end
-      if (update_land) begin
-        pending_q <= 1'b1;
-      end else if (commit_land || cal_en_change_land) begin
-        pending_q <= 1'b0;
-      end
-    end
-  end
-
-  // ==========================================================================
   // Previous cycle
   // ==========================================================================
   hds_gain_bank_t   [           1:0] gain_bank_q;
   hds_branch_bank_t [           1:0] branch_bank_q;
-  logic                              gain_ptr_q;
-  logic                              branch_ptr_q;
-  logic                              cal_en_q;
   logic                              armed_q;
   logic                              armed_qq;
   logic                              gain_land_q;
@@ -313,39 +335,10 @@ module hds_regs_formal
   logic                              commit_q;
   logic                              commit_qq;
   logic                              ready_q;
-  logic             [CoeffWidth-1:0] shadow_field;
-  logic             [CoeffWidth-1:0] written;
-  hds_gain_bank_t                    gain_shadow;
-  hds_branch_bank_t                  branch_shadow;
-
-  assign gain_shadow   = gain_bank[!gain_ptr];
-  assign branch_shadow = branch_bank[!branch_ptr];
-
-  always_comb begin
-    shadow_field = gain_shadow.gain;
-    if (paddr == A1ShadowAddr) begin
-      shadow_field = branch_shadow.a1;
-    end
-    if (paddr == A2ShadowAddr) begin
-      shadow_field = branch_shadow.a2;
-    end
-    if (paddr == Offset1ShadowAddr) begin
-      shadow_field = branch_shadow.offset1;
-    end
-    if (paddr == Offset2ShadowAddr) begin
-      shadow_field = branch_shadow.offset2;
-    end
-  end
-
-  // Shadow field under the address after merging the strobed lanes
-  assign written = (shadow_field & ~lane_mask) | (pwdata[CoeffWidth-1:0] & lane_mask);
 
   always_ff @(posedge clk) begin
     gain_bank_q      <= gain_bank;
     branch_bank_q    <= branch_bank;
-    gain_ptr_q       <= gain_ptr;
-    branch_ptr_q     <= branch_ptr;
-    cal_en_q         <= cal_config.enable;
     armed_q          <= armed;
     armed_qq         <= armed_q;
     gain_land_q      <= gain_land;
@@ -356,7 +349,7 @@ module hds_regs_formal
     update_land_q    <= update_land;
     disarm_only_q    <= disarm_land && !arm_land;
     disarm_only_qq   <= disarm_only_q;
-    prep_store_q     <= (prep_left_q == AgeWidth'(1'b1)) && !amplitude_land && !cal_en_change_land;
+    prep_store_q     <= prep_store;
     written_q        <= written;
     update_q         <= cal_regs_update;
     strobe_gain_q    <= strobe_armed;
@@ -369,82 +362,23 @@ module hds_regs_formal
   end
 
   // ==========================================================================
-  // Pointer ages: edges since each pointer last changed
-  // ==========================================================================
-  logic                gain_flip;
-  logic                branch_flip;
-  logic                cal_en_change;
-  logic [AgeWidth-1:0] gain_age_q;
-  logic [AgeWidth-1:0] branch_age_q;
-  logic [AgeWidth-1:0] gain_age;
-  logic [AgeWidth-1:0] branch_age;
-
-  assign gain_flip = check && (gain_ptr != gain_ptr_q);
-  assign branch_flip = check && (branch_ptr != branch_ptr_q);
-  assign cal_en_change = check && (cal_config.enable != cal_en_q);
-
-  assign gain_age = gain_flip ? '0 : (gain_age_q == AgeLimit) ? AgeLimit : gain_age_q + 1'b1;
-  assign branch_age = branch_flip ? '0 :
-      (branch_age_q == AgeLimit) ? AgeLimit : branch_age_q + 1'b1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gain_age_q   <= AgeLimit;
-      branch_age_q <= AgeLimit;
-    end else begin
-      gain_age_q   <= gain_age;
-      branch_age_q <= branch_age;
-    end
-  end
-
-  // ==========================================================================
   // Swap decisions against the datasheet table
   // ==========================================================================
-  // The strobe at edge s sees the APB write that lands there. A bank is open
-  // when it neither swaps nor waits for its reload, and the branch shadow is
-  // ready when it is open, not preparing and not being changed at s.
-  logic gain_decided_q;
-  logic branch_decided_q;
   logic gain_decided_qq;
   logic branch_decided_qq;
   logic missed_q;
-  logic armed_model_q;
-  logic armed_model_seen;
-  logic gain_open;
-  logic branch_open;
-  logic branch_ready_now;
-  logic gain_decide;
-  logic branch_decide;
-  logic missed_set;
   logic missed_status_q;
   logic swap_done_status_q;
 
-  assign armed_model_seen = arm_land || (armed_model_q && !disarm_land);
-  assign gain_open = (gain_age >= AgeWidth'(ReloadAge)) && !gain_decided_q;
-  assign branch_open = (branch_age >= AgeWidth'(ReloadAge)) && !branch_decided_q;
-  assign branch_ready_now = branch_open && (prep_left_q == '0) && !a1_land && !a2_land &&
-      !cal_en_change_land;
-  assign gain_decide = frame_strobe && armed_model_seen && gain_open &&
-      (cal_en_next || branch_ready_now);
-  assign branch_decide = (frame_strobe && armed_model_seen && gain_open && !cal_en_next &&
-                          branch_ready_now) || commit_land;
-  assign missed_set = frame_strobe && armed_model_seen && !gain_decide;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gain_decided_q    <= 1'b0;
-      branch_decided_q  <= 1'b0;
       gain_decided_qq   <= 1'b0;
       branch_decided_qq <= 1'b0;
       missed_q          <= 1'b0;
-      armed_model_q     <= 1'b0;
     end else begin
-      gain_decided_q    <= gain_decide;
-      branch_decided_q  <= branch_decide;
       gain_decided_qq   <= gain_decided_q;
       branch_decided_qq <= branch_decided_q;
       missed_q          <= missed_set;
-      armed_model_q     <= armed_model_seen && !gain_decide;
     end
   end
 
@@ -452,6 +386,7 @@ module hds_regs_formal
     missed_status_q    <= u_regs.status_q.missed;
     swap_done_status_q <= u_regs.status_q.swap_done;
   end
+
 
   always_comb begin
     if (rst_n) begin
@@ -594,16 +529,11 @@ module hds_regs_formal
   hds_gain_bank_t   gain_new;
   hds_branch_bank_t branch_old;
   hds_branch_bank_t branch_new;
-  logic             reload_gain;
-  logic             reload_branch;
 
-  assign gain_old = gain_bank_q[!gain_ptr_q];
-  assign gain_new = gain_bank[!gain_ptr_q];
+  assign gain_old   = gain_bank_q[!gain_ptr_q];
+  assign gain_new   = gain_bank[!gain_ptr_q];
   assign branch_old = branch_bank_q[!branch_ptr_q];
   assign branch_new = branch_bank[!branch_ptr_q];
-  assign reload_gain = (gain_age == AgeWidth'(ReloadAge));
-  assign reload_branch = (branch_age == AgeWidth'(ReloadAge)) ||
-      (cal_en_change && (branch_age >= AgeWidth'(OpenAge)));
 
   always_comb begin
     if (check && (gain_new != gain_old)) begin
@@ -635,18 +565,6 @@ module hds_regs_formal
   // ==========================================================================
   // Progress of a held write
   // ==========================================================================
-  logic [AgeWidth-1:0] write_wait_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_wait_q <= '0;
-    end else if (access && !pready) begin
-      write_wait_q <= write_wait_q + 1'b1;
-    end else begin
-      write_wait_q <= '0;
-    end
-  end
-
   always_comb begin
     if (rst_n && access && !pready) begin
       assert (write_wait_q < AgeWidth'(WriteWaitMax));
@@ -656,18 +574,6 @@ module hds_regs_formal
   // ==========================================================================
   // Calibration updates
   // ==========================================================================
-  logic [AgeWidth-1:0] ready_wait_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ready_wait_q <= '0;
-    end else if (cal_config.enable && !update_ready) begin
-      ready_wait_q <= ready_wait_q + 1'b1;
-    end else begin
-      ready_wait_q <= '0;
-    end
-  end
-
   always_comb begin
     // Ready only while calibration owns an open shadow and nothing is pending
     if (rst_n && update_ready) begin

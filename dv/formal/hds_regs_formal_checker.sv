@@ -2,6 +2,13 @@
 // hds_regs_formal_checker.sv : proved register unit properties, for simulation
 // ============================================================================
 
+// The reference model has outputs that only the formal harness reads, waived
+// for slang in this module only
+// verilog_format: off
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wempty-output-connection"
+// verilog_format: on
+
 module hds_regs_formal_checker
   import hds_pkg::*;
   import hds_regs_pkg::*;
@@ -45,208 +52,127 @@ module hds_regs_formal_checker
   localparam int unsigned SwapGap = LATENCY + 3;
   localparam int unsigned WriteWaitMax = LATENCY + 2;
   localparam int unsigned ReadyWaitMax = LATENCY + 52;
-  localparam logic [AgeWidth-1:0] AgeLimit = AgeWidth'(SwapGap);
 
-  localparam logic [ApbAddrWidth-1:0] CtrlAddr = 12'h010;
   localparam logic [ApbAddrWidth-1:0] GainShadowAddr = 12'h020;
   localparam logic [ApbAddrWidth-1:0] A1ShadowAddr = 12'h030;
   localparam logic [ApbAddrWidth-1:0] A2ShadowAddr = 12'h034;
   localparam logic [ApbAddrWidth-1:0] Offset1ShadowAddr = 12'h038;
   localparam logic [ApbAddrWidth-1:0] Offset2ShadowAddr = 12'h03C;
-  localparam int unsigned CalEnBit = 1;
-  localparam int unsigned ArmBit = 2;
-  localparam int unsigned DisarmBit = 3;
 
   // ==========================================================================
-  // Events that land at the coming edge
+  // Reference timing
   // ==========================================================================
-  logic                  write_land;
-  logic                  lanes;
-  logic [CoeffWidth-1:0] lane_mask;
-  logic                  gain_land;
-  logic                  a1_land;
-  logic                  a2_land;
-  logic                  offset1_land;
-  logic                  offset2_land;
-  logic                  ctrl_land;
-  logic                  arm_land;
-  logic                  disarm_land;
-  logic                  cal_en_next;
-  logic                  cal_en_change_land;
-  logic                  update_land;
-  logic                  amplitude_land;
-  logic                  strobe_armed;
-
-  assign write_land         = psel && penable && pready && pwrite && !pslverr;
-  assign lanes              = (pstrb[1:0] != 2'b00);
-  assign lane_mask          = {{8{pstrb[1]}}, {8{pstrb[0]}}};
-  assign gain_land          = write_land && lanes && (paddr == GainShadowAddr);
-  assign a1_land            = write_land && lanes && (paddr == A1ShadowAddr);
-  assign a2_land            = write_land && lanes && (paddr == A2ShadowAddr);
-  assign offset1_land       = write_land && lanes && (paddr == Offset1ShadowAddr);
-  assign offset2_land       = write_land && lanes && (paddr == Offset2ShadowAddr);
-  assign ctrl_land          = write_land && pstrb[0] && (paddr == CtrlAddr);
-  assign arm_land           = ctrl_land && pwdata[ArmBit];
-  assign disarm_land        = ctrl_land && pwdata[DisarmBit];
-
-  assign cal_en_next        = ctrl_land ? pwdata[CalEnBit] : regs_cal_config.enable;
-  assign cal_en_change_land = (cal_en_next != regs_cal_config.enable);
-  assign update_land        = cal_regs_update_valid && regs_cal_update_ready && !cal_en_change_land;
-  assign amplitude_land     = a1_land || a2_land || update_land;
-  assign strobe_armed       = frame_strobe && (arm_land || (bank_status.armed && !disarm_land));
-
-  // Shadow field under the address, after the write
   hds_gain_bank_t                    gain_shadow;
   hds_gain_bank_t                    gain_active;
   hds_branch_bank_t                  branch_shadow;
   hds_branch_bank_t                  branch_active;
-  logic             [CoeffWidth-1:0] shadow_field;
+
+  logic                              check;
+  logic                              write_land;
+  logic                              gain_land;
+  logic                              a1_land;
+  logic                              a2_land;
+  logic                              offset1_land;
+  logic                              offset2_land;
+  logic                              cal_en_next;
+  logic                              cal_en_change_land;
+  logic                              update_land;
+  logic                              strobe_armed;
   logic             [CoeffWidth-1:0] written;
+  logic                              cal_en_q;
+  logic                              gain_flip;
+  logic                              branch_flip;
+  logic                              cal_en_change;
+  logic             [  AgeWidth-1:0] gain_age;
+  logic             [  AgeWidth-1:0] branch_age;
+  logic                              gain_reload;
+  logic                              branch_reload;
+  logic             [  AgeWidth-1:0] prep_left_q;
+  logic                              pending_q;
+  logic                              commit_land;
+  logic                              prep_store;
+  logic             [  AgeWidth-1:0] write_wait_q;
+  logic             [  AgeWidth-1:0] ready_wait_q;
+  logic                              armed_model_q;
+  logic                              gain_decided_q;
+  logic                              branch_decided_q;
+  logic                              gain_decide;
+  logic                              branch_decide;
+  logic                              missed_set;
 
   assign gain_shadow   = regs_path_gain_bank[!regs_in_gain_ptr];
   assign gain_active   = regs_path_gain_bank[regs_in_gain_ptr];
   assign branch_shadow = regs_path_branch_bank[!regs_in_branch_ptr];
   assign branch_active = regs_path_branch_bank[regs_in_branch_ptr];
 
-  always_comb begin
-    shadow_field = gain_shadow.gain;
-    if (paddr == A1ShadowAddr) begin
-      shadow_field = branch_shadow.a1;
-    end
-    if (paddr == A2ShadowAddr) begin
-      shadow_field = branch_shadow.a2;
-    end
-    if (paddr == Offset1ShadowAddr) begin
-      shadow_field = branch_shadow.offset1;
-    end
-    if (paddr == Offset2ShadowAddr) begin
-      shadow_field = branch_shadow.offset2;
-    end
-  end
-
-  assign written = (shadow_field & ~lane_mask) | (pwdata[CoeffWidth-1:0] & lane_mask);
-
-  // ==========================================================================
-  // Reference state
-  // ==========================================================================
-  logic                live_q;
-  logic                check;
-  logic                gain_ptr_q;
-  logic                branch_ptr_q;
-  logic                cal_en_q;
-  logic [AgeWidth-1:0] gain_age_q;
-  logic [AgeWidth-1:0] branch_age_q;
-  logic [AgeWidth-1:0] prep_left_q;
-  logic                pending_q;
-  logic [AgeWidth-1:0] write_wait_q;
-  logic [AgeWidth-1:0] ready_wait_q;
-  logic                gain_flip;
-  logic                branch_flip;
-  logic                cal_en_change;
-  logic [AgeWidth-1:0] gain_age;
-  logic [AgeWidth-1:0] branch_age;
-  logic                commit_land;
-  logic                prep_store;
-  logic                gain_reload;
-  logic                branch_reload;
-
-  assign check = rst_n && live_q;
-  assign gain_flip = check && (regs_in_gain_ptr != gain_ptr_q);
-  assign branch_flip = check && (regs_in_branch_ptr != branch_ptr_q);
-  assign cal_en_change = check && (regs_cal_config.enable != cal_en_q);
-  assign gain_age = gain_flip ? '0 : (gain_age_q == AgeLimit) ? AgeLimit : gain_age_q + 1'b1;
-  assign branch_age = branch_flip ? '0 :
-      (branch_age_q == AgeLimit) ? AgeLimit : branch_age_q + 1'b1;
-  assign commit_land = pending_q && (prep_left_q == AgeWidth'(1'b1)) && !cal_en_change_land;
-  assign prep_store = (prep_left_q == AgeWidth'(1'b1)) && !amplitude_land && !cal_en_change_land;
-  assign gain_reload = (gain_age == AgeWidth'(ReloadAge));
-  assign branch_reload = (branch_age == AgeWidth'(ReloadAge)) ||
-      (cal_en_change && (branch_age >= AgeWidth'(OpenAge)));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      live_q       <= 1'b0;
-      gain_ptr_q   <= 1'b0;
-      branch_ptr_q <= 1'b0;
-      cal_en_q     <= 1'b0;
-      gain_age_q   <= AgeLimit;
-      branch_age_q <= AgeLimit;
-    end else begin
-      live_q       <= 1'b1;
-      gain_ptr_q   <= regs_in_gain_ptr;
-      branch_ptr_q <= regs_in_branch_ptr;
-      cal_en_q     <= regs_cal_config.enable;
-      gain_age_q   <= gain_age;
-      branch_age_q <= branch_age;
-    end
-  end
-
-  // Preparation runs from the landing of a1 or a2 at w to the store at w + 50
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prep_left_q <= '0;
-      pending_q   <= 1'b0;
-    end else begin
-      if (amplitude_land) begin
-        prep_left_q <= AgeWidth'(PrepEdges);
-      end else if (cal_en_change_land) begin
-        prep_left_q <= '0;
-      end else if (prep_left_q != '0) begin
-        prep_left_q <= prep_left_q - 1'b1;
-      end
-      if (update_land) begin
-        pending_q <= 1'b1;
-      end else if (commit_land || cal_en_change_land) begin
-        pending_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_wait_q <= '0;
-      ready_wait_q <= '0;
-    end else begin
-      write_wait_q <= (psel && penable && !pready) ? write_wait_q + 1'b1 : '0;
-      ready_wait_q <= (regs_cal_config.enable && !regs_cal_update_ready) ? ready_wait_q + 1'b1 : '0;
-    end
-  end
+  // The properties need only part of the model, so some outputs stay open
+  /* verilator lint_off PINCONNECTEMPTY */
+  hds_regs_reference #(
+      .LATENCY(LATENCY)
+  ) u_reference (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .paddr             (paddr),
+      .pwdata            (pwdata),
+      .pstrb             (pstrb),
+      .pready            (pready),
+      .pslverr           (pslverr),
+      .frame_strobe      (frame_strobe),
+      .armed             (bank_status.armed),
+      .gain_ptr          (regs_in_gain_ptr),
+      .branch_ptr        (regs_in_branch_ptr),
+      .gain_shadow       (gain_shadow),
+      .branch_shadow     (branch_shadow),
+      .cal_en            (regs_cal_config.enable),
+      .update_valid      (cal_regs_update_valid),
+      .update_ready      (regs_cal_update_ready),
+      .check             (check),
+      .write_land        (write_land),
+      .gain_land         (gain_land),
+      .a1_land           (a1_land),
+      .a2_land           (a2_land),
+      .offset1_land      (offset1_land),
+      .offset2_land      (offset2_land),
+      .arm_land          (),
+      .disarm_land       (),
+      .cal_en_next       (cal_en_next),
+      .cal_en_change_land(cal_en_change_land),
+      .update_land       (update_land),
+      .strobe_armed      (strobe_armed),
+      .written           (written),
+      .gain_ptr_q        (),
+      .branch_ptr_q      (),
+      .cal_en_q          (cal_en_q),
+      .gain_flip         (gain_flip),
+      .branch_flip       (branch_flip),
+      .cal_en_change     (cal_en_change),
+      .gain_age_q        (),
+      .branch_age_q      (),
+      .gain_age          (gain_age),
+      .branch_age        (branch_age),
+      .gain_reload       (gain_reload),
+      .branch_reload     (branch_reload),
+      .prep_left_q       (prep_left_q),
+      .pending_q         (pending_q),
+      .commit_land       (commit_land),
+      .prep_store        (prep_store),
+      .write_wait_q      (write_wait_q),
+      .ready_wait_q      (ready_wait_q),
+      .armed_model_q     (armed_model_q),
+      .gain_decided_q    (gain_decided_q),
+      .branch_decided_q  (branch_decided_q),
+      .gain_decide       (gain_decide),
+      .branch_decide     (branch_decide),
+      .missed_set        (missed_set)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ==========================================================================
   // Swap decisions of the datasheet table
   // ==========================================================================
-  logic gain_decided_q;
-  logic branch_decided_q;
-  logic armed_model_q;
-  logic armed_model_seen;
-  logic gain_open;
-  logic branch_ready_now;
-  logic gain_decide;
-  logic branch_decide;
-  logic missed_set;
-
-  assign armed_model_seen = arm_land || (armed_model_q && !disarm_land);
-  assign gain_open = (gain_age >= AgeWidth'(ReloadAge)) && !gain_decided_q;
-  assign branch_ready_now = (branch_age >= AgeWidth'(ReloadAge)) && !branch_decided_q &&
-      (prep_left_q == '0) && !a1_land && !a2_land && !cal_en_change_land;
-  assign gain_decide = frame_strobe && armed_model_seen && gain_open &&
-      (cal_en_next || branch_ready_now);
-  assign branch_decide = (frame_strobe && armed_model_seen && gain_open && !cal_en_next &&
-                          branch_ready_now) || commit_land;
-  assign missed_set = frame_strobe && armed_model_seen && !gain_decide;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gain_decided_q   <= 1'b0;
-      branch_decided_q <= 1'b0;
-      armed_model_q    <= 1'b0;
-    end else begin
-      gain_decided_q   <= gain_decide;
-      branch_decided_q <= branch_decide;
-      armed_model_q    <= armed_model_seen && !gain_decide;
-    end
-  end
-
   a_armed_model :
   assert property (@(posedge clk) disable iff (!rst_n) bank_status.armed == armed_model_q);
 
@@ -430,6 +356,10 @@ module hds_regs_formal_checker
       cal_en_change && branch_age >= AgeWidth'(OpenAge) |-> branch_shadow == branch_active);
 
 endmodule
+
+// verilog_format: off
+`pragma diagnostic pop
+// verilog_format: on
 
 bind hds_regs hds_regs_formal_checker #(
     .CAL    (CAL),
