@@ -16,21 +16,14 @@ module hds_asin
   // Formats and stages
   // --------------------------------------------------------------------------
   localparam int unsigned Branches = 2;
-  localparam int unsigned AngleWidth = 22;
+  localparam int unsigned AngleWidth = 21;
   localparam int unsigned RoundShift = AngleWidth - PhaseWidth;
-  localparam int unsigned CordicStages = 34;
-  localparam int unsigned RoundStage = CordicStages + 2;
+  localparam int unsigned CordicStages = 35;
+  localparam int unsigned RoundStage = CordicStages + 1;
 
   typedef logic [AngleWidth-1:0] angle_t;
   typedef logic [PhaseWidth-1:0] phase_t;
 
-  typedef struct packed {
-    logic [1:0] sine_mode;
-    logic [1:0] negative;
-  } mode_t;
-
-  localparam angle_t QuarterTurn = angle_t'(1 << (AngleWidth - 2));
-  localparam angle_t HalfTurn = angle_t'(1 << (AngleWidth - 1));
   localparam phase_t PhaseZero = phase_t'(0);
   localparam phase_t PhaseQuarter = phase_t'(1 << (PhaseWidth - 2));
   localparam phase_t PhaseHalf = phase_t'(1 << (PhaseWidth - 1));
@@ -40,11 +33,10 @@ module hds_asin
   end
 
   // --------------------------------------------------------------------------
-  // Sideband, theta and mode delay
+  // Sideband and theta delay
   // --------------------------------------------------------------------------
-  hds_side_t                  side_s [  1:RoundStage];
-  logic      [ThetaWidth-1:0] theta_s[  1:RoundStage];
-  mode_t                      mode_s [1:CordicStages];
+  hds_side_t                  side_s [1:RoundStage];
+  logic      [ThetaWidth-1:0] theta_s[1:RoundStage];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -56,7 +48,6 @@ module hds_asin
 
   always_ff @(posedge clk) begin
     theta_s[1] <= arg_asin_slot.theta;
-    mode_s[1]  <= '{sine_mode: arg_asin_slot.sine_mode, negative: arg_asin_slot.negative};
   end
 
   for (genvar stage = 2; stage <= RoundStage; stage++) begin : g_delay
@@ -71,51 +62,30 @@ module hds_asin
     always_ff @(posedge clk) begin
       theta_s[stage] <= theta_s[stage-1];
     end
-
-    if (stage <= CordicStages) begin : g_mode
-      always_ff @(posedge clk) begin
-        mode_s[stage] <= mode_s[stage-1];
-      end
-    end
   end
 
   // --------------------------------------------------------------------------
   // Arcsine CORDICs
   // --------------------------------------------------------------------------
   angle_t cordic_asin_angle[Branches];
-  angle_t angle_s          [Branches];
   phase_t alpha_s          [Branches];
 
   for (genvar k = 0; k < Branches; k++) begin : g_branch
-    angle_t angle_d;
     phase_t alpha_d;
 
     hds_asin_cordic #(
         .AngleWidth(AngleWidth)
     ) u_cordic (
-        .clk              (clk),
-        .asin_cordic_arg  (arg_asin_slot.arg[k]),
-        .cordic_asin_angle(cordic_asin_angle[k])
+        .clk                  (clk),
+        .asin_cordic_arg      (arg_asin_slot.arg[k]),
+        .asin_cordic_sine_mode(arg_asin_slot.sine_mode[k]),
+        .asin_cordic_negative (arg_asin_slot.negative[k]),
+        .cordic_asin_angle    (cordic_asin_angle[k])
     );
 
-    // Branch angle from mode and sign
-    always_comb begin
-      case ({
-        mode_s[CordicStages].sine_mode[k], mode_s[CordicStages].negative[k]
-      })
-        2'b00:   angle_d = QuarterTurn - cordic_asin_angle[k];
-        2'b01:   angle_d = QuarterTurn + cordic_asin_angle[k];
-        2'b10:   angle_d = cordic_asin_angle[k];
-        default: angle_d = HalfTurn - cordic_asin_angle[k];
-      endcase
-    end
-
-    always_ff @(posedge clk) begin
-      angle_s[k] <= angle_d;
-    end
-
     // Round to 16-bit turns
-    assign alpha_d = angle_s[k][AngleWidth-1:RoundShift] + phase_t'(angle_s[k][RoundShift-1]);
+    assign alpha_d = cordic_asin_angle[k][AngleWidth-1:RoundShift] +
+        phase_t'(cordic_asin_angle[k][RoundShift-1]);
 
     always_ff @(posedge clk) begin
       alpha_s[k] <= alpha_d;

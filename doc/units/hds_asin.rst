@@ -4,11 +4,11 @@ Arcsine CORDICs (hds_asin)
 hds_asin turns the argument of each branch into the branch angle alpha_k.
 It holds two identical double-rotation arcsine CORDICs, one per branch, which
 run side by side on the same arithmetic. Each CORDIC takes an argument v in
-[0, 1/sqrt(2)] and leaves asin(v) in turns. The output stage forms alpha_k from
-asin(v) with the mode and sign bits that hds_arg passes along, replaces it by a
-fixed angle when the slot sits at an envelope limit, and rounds it to 16-bit
-turns. Because the argument never exceeds 1/sqrt(2), the arcsine is well
-conditioned and 20-bit paths hold the angle well inside one output LSB.
+[0, 1/sqrt(2)] and computes asin(v) in turns. The branch angle alpha_k is
+formed from asin(v) with the mode and sign bits that hds_arg passes along,
+replaced by a fixed angle when the slot sits at an envelope limit, and rounded
+to 16-bit turns. Because the argument never exceeds 1/sqrt(2), the arcsine is
+well conditioned and 20-bit paths hold the angle well inside one output LSB.
 
 Phase theta and the sideband pass through unchanged, delayed by the latency of
 the unit.
@@ -180,7 +180,9 @@ Pipeline
 Each iteration from 1 to 17 takes two stages. The first stage compares y with
 the target and forms x1 and y1 for both directions at once, and it forms t'.
 The second stage selects x1 and y1 by the direction, applies the second
-rotation and updates z. Three output stages follow, as the table below shows.
+rotation and updates the angle. Three output stages follow, as the table below
+shows. No stage holds more than one carry chain, and none is longer than
+20 bits.
 
 ==========  ==========================================================
 Stage       Content
@@ -188,10 +190,35 @@ Stage       Content
 2i - 1      compare, first rotation for both directions and target
             rescaling of iteration i
 2i          selection, second rotation and angle update of iteration i
-35          branch angle A from the mode and sign
+35          carry left by the angle update of iteration 17
 36          rounding to 16-bit turns
 37          forced angles at the limits, output register
 ==========  ==========================================================
+
+The compare is made on 19 bits. A negative y is always below the target, and
+a y of zero or more satisfies 4 y < t exactly when y < floor(t / 4) + c, where
+c is 1 when t mod 4 is not 0 and 0 otherwise.
+
+The hardware does not keep z. It carries the branch angle A of the branch
+angle table from the start, because A is a constant plus s * z, with the sign
+s given in the table below. A starts at its value for z = 1048576, and
+iteration i adds s * d * E_i to it, so the branch angle needs no adder after
+the last iteration. The start values are listed in the table below.
+
+=========  ========  ============  ====
+sine_mode  negative  Start of A    s
+=========  ========  ============  ====
+0          0         0             -1
+0          1         2097152       +1
+1          0         1048576       +1
+1          1         1048576       -1
+=========  ========  ============  ====
+
+Every E_i is even, so bit 0 of A is always 0 and is not stored. The other
+21 bits are held as a low segment of 10 bits and a high segment of 11 bits.
+The carry out of the low segment is added into the high segment by the next
+update, and the carry of the last update is added in stage 35. These
+arrangements leave every result exactly as the sections above define it.
 
 The latency is 37 cycles (AsinLatency). A slot presented on
 ``arg_asin_slot`` at rising edge n appears on ``asin_combine_slot`` at edge

@@ -6,9 +6,9 @@ module hds_asin_checker
   import hds_pkg::*;
 #(
     parameter int unsigned Iterations = 18,
-    parameter int unsigned AngleWidth = 22,
-    parameter int unsigned HalfWidth  = 5 * PathWidth + 1 + AngleWidth,
-    parameter int unsigned StateWidth = 3 * PathWidth + AngleWidth
+    parameter int unsigned AngleWidth = 21,
+    parameter int unsigned HalfWidth  = 5 * PathWidth + AngleWidth + 4,
+    parameter int unsigned StateWidth = 3 * PathWidth + AngleWidth + 2
 ) (
     input logic                               clk,
     input logic                               rst_n,
@@ -55,20 +55,23 @@ module hds_asin_checker
   typedef logic signed [PathWidth-1:0] vector_t;
 
   typedef struct packed {
-    vector_t               x;
-    vector_t               y;
-    logic [PathWidth-1:0]  target;
-    logic [AngleWidth-1:0] angle;
+    vector_t              x;
+    vector_t              y;
+    logic [PathWidth-1:0] target;
+    logic [AngleWidth:0]  angle;
+    logic                 flip;
   } state_t;
 
   typedef struct packed {
-    vector_t               x_up;
-    vector_t               y_up;
-    vector_t               x_down;
-    vector_t               y_down;
-    logic                  up;
-    logic [PathWidth-1:0]  target;
-    logic [AngleWidth-1:0] angle;
+    vector_t              x_up;
+    vector_t              y_up;
+    vector_t              x_down;
+    vector_t              y_down;
+    logic                 up;
+    logic                 turn;
+    logic [PathWidth-1:0] target;
+    logic [AngleWidth:0]  angle;
+    logic                 flip;
   } half_t;
 
   half_t  half_s [Branches][1:Iterations-1];
@@ -163,6 +166,32 @@ module hds_asin_checker
         ))
         else $error("hds_asin: branch %0d out of range after iteration %0d", k + 1, i - 1);
       end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Direction
+  // --------------------------------------------------------------------------
+  // The CORDIC compares on 19 bits. Check it against 4 y < t on 22 bits.
+  for (genvar k = 0; k < Branches; k++) begin : g_direction
+    for (genvar i = 1; i < Iterations; i++) begin : g_iteration
+      logic signed [PathWidth+1:0] y_scaled;
+      logic signed [PathWidth+1:0] target_wide;
+      logic                        up_expected;
+      logic                        up_expected_q;
+
+      assign y_scaled = $signed({state_s[k][i].y, 2'b00});
+      assign target_wide = $signed({2'b00, state_s[k][i].target});
+      assign up_expected = y_scaled < target_wide && !state_s[k][i].x[PathWidth-1];
+
+      always_ff @(posedge clk) begin
+        up_expected_q <= up_expected;
+      end
+
+      a_direction :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          computed_s[2*i-1] |-> half_s[k][i].up == up_expected_q)
+      else $error("hds_asin: branch %0d direction wrong in iteration %0d", k + 1, i);
     end
   end
 
