@@ -161,73 +161,98 @@ module hds_regs_prep
   end
 
   // ==========================================================================
-  // Multiplier, partial products then the final add
+  // Operand select, one cycle ahead of the multiplier
   // ==========================================================================
   logic                           running;
-  product_e                       issue;
-  logic signed [OperandWidth-1:0] multiplicand;
-  logic signed [OperandWidth-1:0] multiplier;
+  logic                           running_next;
+  product_e                       issue_d;
+  product_e                       issue_q;
+  logic signed [OperandWidth-1:0] sum_operand;
+  logic signed [OperandWidth-1:0] multiplicand_d;
+  logic signed [OperandWidth-1:0] multiplier_d;
+  logic signed [OperandWidth-1:0] multiplicand_q;
+  logic signed [OperandWidth-1:0] multiplier_q;
+
+  assign running      = (state_q == PrepRun);
+  assign running_next = (state_d == PrepRun);
+  assign sum_operand  = $signed({1'b0, sum_q});
+
+  // S = (a1 + a2)^2, T = (a1 - a2)^2, D = (a1 + a2)(a1 - a2)
+  always_comb begin
+    issue_d        = ProductNone;
+    multiplicand_d = sum_operand;
+    multiplier_d   = difference_q;
+    if (running_next) begin
+      case (step_d)
+        StepUpper: begin
+          // Only the load leads to step 0, so the sum bypasses its register
+          issue_d        = ProductUpper;
+          multiplicand_d = $signed({1'b0, sum_d});
+          multiplier_d   = $signed({1'b0, sum_d});
+        end
+        StepLower: begin
+          issue_d        = ProductLower;
+          multiplicand_d = difference_q;
+          multiplier_d   = difference_q;
+        end
+        StepDiff: begin
+          issue_d        = ProductDiff;
+          multiplicand_d = sum_operand;
+          multiplier_d   = difference_q;
+        end
+        default: begin
+          issue_d = ProductNone;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_q <= ProductNone;
+    end else begin
+      issue_q <= issue_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_d != ProductNone) begin
+      multiplicand_q <= multiplicand_d;
+      multiplier_q   <= multiplier_d;
+    end
+  end
+
+  // ==========================================================================
+  // Multiplier, partial products then the final add
+  // ==========================================================================
   logic signed [PartialWidth-1:0] partial_low_d;
   logic signed [PartialWidth-1:0] partial_high_d;
   logic signed [PartialWidth-1:0] partial_low_q;
   logic signed [PartialWidth-1:0] partial_high_q;
   product_e                       partial_kind_q;
   logic signed [ProductWidth-1:0] product;
-  logic signed [OperandWidth-1:0] sum_operand;
   logic        [  LimitWidth-1:0] upper_q;
   logic        [  LimitWidth-1:0] lower_q;
   logic signed [   DiffWidth-1:0] diff_q;
 
-  assign running     = (state_q == PrepRun);
-  assign sum_operand = $signed({1'b0, sum_q});
-
-  // S = (a1 + a2)^2, T = (a1 - a2)^2, D = (a1 + a2)(a1 - a2)
-  always_comb begin
-    issue        = ProductNone;
-    multiplicand = sum_operand;
-    multiplier   = sum_operand;
-    if (running) begin
-      case (step_q)
-        StepUpper: begin
-          issue        = ProductUpper;
-          multiplicand = sum_operand;
-          multiplier   = sum_operand;
-        end
-        StepLower: begin
-          issue        = ProductLower;
-          multiplicand = difference_q;
-          multiplier   = difference_q;
-        end
-        StepDiff: begin
-          issue        = ProductDiff;
-          multiplicand = sum_operand;
-          multiplier   = difference_q;
-        end
-        default: begin
-          issue = ProductNone;
-        end
-      endcase
-    end
-  end
-
   // Each half multiplies by nine bits of the multiplier
-  assign partial_low_d = PartialWidth'(multiplicand) * PartialWidth'($signed(
-      {1'b0, multiplier[LowWidth-1:0]}
+  assign partial_low_d = PartialWidth'(multiplicand_q) * PartialWidth'($signed(
+      {1'b0, multiplier_q[LowWidth-1:0]}
   ));
-  assign partial_high_d = PartialWidth'(multiplicand) * PartialWidth'($signed(
-      multiplier[OperandWidth-1:LowWidth]
+  assign partial_high_d = PartialWidth'(multiplicand_q) * PartialWidth'($signed(
+      multiplier_q[OperandWidth-1:LowWidth]
   ));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       partial_kind_q <= ProductNone;
     end else begin
-      partial_kind_q <= issue;
+      partial_kind_q <= issue_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (issue != ProductNone) begin
+    if (issue_q != ProductNone) begin
       partial_low_q  <= partial_low_d;
       partial_high_q <= partial_high_d;
     end
