@@ -61,7 +61,8 @@ module hds_arg
   localparam int unsigned ExponentBias = RootScaleDrop - OperandDrop;
   localparam int unsigned ExponentOffset = 2 * (DistanceWidth - MantissaWidth) + 2 * ExponentBias;
 
-  localparam logic [NewtonWidth-1:0] NewtonThree = NewtonWidth'(3) << NewtonOneExp;
+  localparam int unsigned NewtonHighWidth = NewtonWidth - NewtonOneExp;
+  localparam logic [NewtonHighWidth-1:0] NewtonThreeHigh = NewtonHighWidth'(3);
   localparam logic [ArgWidth-1:0] ArgMax = ArgWidth'(741455);  // floor(2^20 / sqrt(2))
 
   localparam int unsigned SelectStage = 32;
@@ -118,10 +119,16 @@ module hds_arg
   assign lower_limit_s0   = regs_arg_branch_bank[polar_arg_slot.side.branch_tag].lower;
   assign diff_s24         = regs_arg_branch_bank[side_s[24].branch_tag].diff;
   assign diff_s31         = regs_arg_branch_bank[side_s[31].branch_tag].diff;
-  assign recip1_s27       = regs_arg_branch_bank[side_s[27].branch_tag].recip1;
-  assign recip2_s27       = regs_arg_branch_bank[side_s[27].branch_tag].recip2;
   assign recip1_shift_s27 = regs_arg_branch_bank[side_s[27].branch_tag].recip1_shift;
   assign recip2_shift_s27 = regs_arg_branch_bank[side_s[27].branch_tag].recip2_shift;
+
+  // The mantissas feed a multiply, so they are read a stage early and
+  // registered to keep the bank select out of its partial products. The copy
+  // that a slot names does not change while the slot is in flight.
+  always_ff @(posedge clk) begin
+    recip1_s27 <= regs_arg_branch_bank[side_s[26].branch_tag].recip1;
+    recip2_s27 <= regs_arg_branch_bank[side_s[26].branch_tag].recip2;
+  end
 
   // --------------------------------------------------------------------------
   // Reciprocal, stages 1 to 20
@@ -148,6 +155,11 @@ module hds_arg
   logic [ ScaledEnergyFull-1:0] energy_scaled;
   logic [ScaledEnergyWidth-1:0] scaled_energy_s22;
   logic [      NewtonWidth-1:0] error_s24;
+  logic [     NewtonOneExp-1:0] error_low_s24;
+  logic [  NewtonHighWidth-1:0] error_high_s24;
+  logic [     NewtonOneExp-1:0] newton_low;
+  logic                         newton_borrow;
+  logic [  NewtonHighWidth-1:0] newton_high;
   logic [      NewtonWidth-1:0] newton_s25;
   logic [    QuotientWidth-1:0] recip_s25;
   logic [     InverseWidth-1:0] inverse_s27;
@@ -194,6 +206,8 @@ module hds_arg
   hds_arg_mult #(
       .AWidth  (ScaledEnergyWidth),
       .BWidth  (SquareWidth),
+      .APieces (3),
+      .BPieces (2),
       .Drop    (NewtonDrop),
       .OutWidth(NewtonWidth)
   ) u_error (
@@ -203,9 +217,16 @@ module hds_arg
       .product(error_s24)
   );
 
-  // Newton factor 3 - r^2 R0^2
+  // Newton factor 3 - r^2 R0^2. The constant has no bit below 2^20, so the
+  // low bits are a negate and their borrow into the top two is a zero test.
+  assign error_low_s24 = error_s24[NewtonOneExp-1:0];
+  assign error_high_s24 = error_s24[NewtonWidth-1:NewtonOneExp];
+  assign newton_low = -error_low_s24;
+  assign newton_borrow = error_low_s24 != '0;
+  assign newton_high = NewtonThreeHigh - error_high_s24 - NewtonHighWidth'(newton_borrow);
+
   always_ff @(posedge clk) begin
-    newton_s25 <= NewtonThree - error_s24;
+    newton_s25 <= {newton_high, newton_low};
   end
 
   hds_arg_delay #(
@@ -486,6 +507,8 @@ module hds_arg
     hds_arg_mult #(
         .AWidth  (RecipWidth),
         .BWidth  (InverseWidth),
+        .APieces (3),
+        .BPieces (2),
         .Drop    (ScaleDrop),
         .OutWidth(ScaleWidth)
     ) u_scale (
@@ -515,6 +538,8 @@ module hds_arg
     hds_arg_mult #(
         .AWidth  (OperandWidth),
         .BWidth  (ScaleWidth),
+        .APieces (3),
+        .BPieces (2),
         .Drop    (ResultDrop),
         .OutWidth(ResultWidth)
     ) u_cosine (
@@ -527,6 +552,8 @@ module hds_arg
     hds_arg_mult #(
         .AWidth  (OperandWidth),
         .BWidth  (ScaleWidth),
+        .APieces (3),
+        .BPieces (2),
         .Drop    (ResultDrop),
         .OutWidth(ResultWidth)
     ) u_sine (

@@ -5,6 +5,8 @@
 module hds_arg_mult #(
     parameter int unsigned AWidth   = 16,
     parameter int unsigned BWidth   = 16,
+    parameter int unsigned APieces  = 2,
+    parameter int unsigned BPieces  = 2,
     parameter int unsigned Drop     = 0,
     parameter int unsigned OutWidth = 32
 ) (
@@ -14,10 +16,9 @@ module hds_arg_mult #(
     output logic [OutWidth-1:0] product
 );
 
-  localparam int unsigned LowWidth = BWidth / 2;
-  localparam int unsigned HighWidth = BWidth - LowWidth;
-  localparam int unsigned LowProductWidth = AWidth + LowWidth;
-  localparam int unsigned HighProductWidth = AWidth + HighWidth;
+  localparam int unsigned APieceWidth = (AWidth + APieces - 1) / APieces;
+  localparam int unsigned BPieceWidth = (BWidth + BPieces - 1) / BPieces;
+  localparam int unsigned PartialWidth = APieceWidth + BPieceWidth;
   localparam int unsigned FullWidth = AWidth + BWidth;
 
   if (Drop + OutWidth > FullWidth) begin : g_bad_width
@@ -29,18 +30,39 @@ module hds_arg_mult #(
     );
   end
 
-  logic [ LowProductWidth-1:0] low_product_q;
-  logic [HighProductWidth-1:0] high_product_q;
-  logic [       FullWidth-1:0] full_product;
+  logic [APieces*APieceWidth-1:0] a_wide;
+  logic [BPieces*BPieceWidth-1:0] b_wide;
+  logic [       PartialWidth-1:0] partial_q    [APieces][BPieces];
+  logic [          FullWidth-1:0] full_product;
 
-  // Partial products
-  always_ff @(posedge clk) begin
-    low_product_q  <= LowProductWidth'(a) * LowProductWidth'(b[LowWidth-1:0]);
-    high_product_q <= HighProductWidth'(a) * HighProductWidth'(b[BWidth-1:LowWidth]);
+  always_comb begin
+    a_wide = '0;
+    b_wide = '0;
+    a_wide[AWidth-1:0] = a;
+    b_wide[BWidth-1:0] = b;
+  end
+
+  // Partial products of the operand pieces, which keep the carry chain behind
+  // each product short
+  for (genvar i = 0; i < APieces; i++) begin : g_a_piece
+    for (genvar j = 0; j < BPieces; j++) begin : g_b_piece
+      always_ff @(posedge clk) begin
+        partial_q[i][j] <= PartialWidth'(a_wide[i*APieceWidth+:APieceWidth]) *
+            PartialWidth'(b_wide[j*BPieceWidth+:BPieceWidth]);
+      end
+    end
   end
 
   // Final add
-  assign full_product = FullWidth'(low_product_q) + (FullWidth'(high_product_q) << LowWidth);
+  always_comb begin
+    full_product = '0;
+    for (int unsigned i = 0; i < APieces; i++) begin
+      for (int unsigned j = 0; j < BPieces; j++) begin
+        full_product = full_product +
+            (FullWidth'(partial_q[i][j]) << (i * APieceWidth + j * BPieceWidth));
+      end
+    end
+  end
 
   if (Drop == 0 && OutWidth == FullWidth) begin : g_whole
     always_ff @(posedge clk) begin

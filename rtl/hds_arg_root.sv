@@ -12,8 +12,13 @@ module hds_arg_root #(
 
   localparam int unsigned RadicandWidth = 2 * RootWidth;
   localparam int unsigned RemainderWidth = RootWidth + 2;
+  localparam int unsigned PairWidth = 2;
+  localparam int unsigned UpperWidth = RemainderWidth - PairWidth;
 
   typedef logic [RemainderWidth-1:0] remainder_t;
+  typedef logic [UpperWidth-1:0] upper_t;
+
+  localparam logic [PairWidth:0] PairOffset = 3;
 
   remainder_t                     remainder_s[1:RootWidth-1];
   logic       [RadicandWidth-1:0] radicand_s [1:RootWidth-1];
@@ -23,9 +28,11 @@ module hds_arg_root #(
     remainder_t                     remainder_in;
     logic       [RadicandWidth-1:0] radicand_in;
     logic       [    RootWidth-1:0] root_in;
-    logic       [              1:0] pair;
+    logic       [    PairWidth-1:0] pair;
     logic                           negative;
-    remainder_t                     operand;
+    logic       [      PairWidth:0] pair_sum;
+    upper_t                         operand;
+    upper_t                         upper_next;
     remainder_t                     remainder_next;
 
     if (stage == 1) begin : g_first
@@ -38,12 +45,15 @@ module hds_arg_root #(
       assign root_in      = root_s[stage-1];
     end
 
-    // Add 4q + 3 after a negative remainder, subtract 4q + 1 otherwise
+    // Add 4q + 3 after a negative remainder, subtract 4q + 1 otherwise.
+    // Both leave pair + 3 in the two low bits, so only the upper bits form a
+    // carry chain, of RootWidth bits with the sign at its top.
     assign negative = remainder_in[RemainderWidth-1];
-    assign operand = negative ? {root_in, 2'b11} : ~{root_in, 2'b01};
-    assign pair = 2'(radicand_in >> (RadicandWidth - 2));
-    assign remainder_next = {remainder_in[RemainderWidth-3:0], pair} + operand +
-        remainder_t'(!negative);
+    assign pair = PairWidth'(radicand_in >> (RadicandWidth - PairWidth));
+    assign pair_sum = {1'b0, pair} + PairOffset;
+    assign operand = negative ? upper_t'(root_in) : ~upper_t'(root_in);
+    assign upper_next = remainder_in[UpperWidth-1:0] + operand + upper_t'(pair_sum[PairWidth]);
+    assign remainder_next = {upper_next, pair_sum[PairWidth-1:0]};
 
     always_ff @(posedge clk) begin
       root_s[stage] <= RootWidth'({root_in, !remainder_next[RemainderWidth-1]});

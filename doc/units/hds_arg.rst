@@ -51,8 +51,8 @@ Every quantity below is an integer. floor() rounds toward minus infinity, and
 reduces a modulo 2^w into the signed range [-2^(w-1), 2^(w-1)). The inputs
 are listed in the table below. The bank constants are read from
 ``regs_arg_branch_bank[branch_tag]`` with the slot's own branch tag, in the
-stage that uses them, and are the derived constants of the interface
-section on derived bank constants.
+stage that uses them or the one before, and are the derived constants of the
+interface section on derived bank constants.
 
 ======  =========================================  ======  ==========================
 Symbol  Source                                     Bits    Note
@@ -211,10 +211,21 @@ lower or zero        D = 0       00               00              pi/2, pi/2
 Pipeline
 ~~~~~~~~
 
-The table below gives the content of each stage. Every multiply takes two
-stages, partial products in the first and their sum in the second. The wide
-sums are formed in two segments of at most 18 bits with a registered carry.
-Divider bit j is formed in stage j and root bit i in stage 7 + i.
+Every multiply takes two stages. The first cuts each operand into two or
+three pieces of at most 13 bits and forms the product of every pair of
+pieces, and the second adds these products. E1, m_k, Xn_k and Un_k are cut
+into three pieces, all other operands into two. The wide sums are formed in
+two segments of at most 18 bits with a registered carry. Divider bit j is
+formed in stage j and root bit i in stage 7 + i.
+
+Outside the second stage of a multiply, no carry chain spans more than 20
+bits and the carry or sign at its end. The two low bits of a root remainder
+V_i are (p_i + 3) mod 4 whatever the sign of V_(i-1), so each root stage
+carries only across the upper 20 bits, the sign included. The low 20 bits of
+f are the negative of those of e1, and the borrow into the top two bits is
+set when those low bits are not all zero. The mantissas m_k are read from the
+bank one stage before their multiply and registered. The table below gives
+the content of each stage.
 
 =======  =====================================================================
 Stage    Content
@@ -232,7 +243,7 @@ Stage    Content
 23       partial products of e1
 24       e1
 25       f, low segments of N_k
-26       partial products of y, high segments of N_k
+26       partial products of y, high segments of N_k, m_k
 27       y, low segments of \|N_k\|
 28       partial products of G_k, high segments of \|N_k\|, shift counts
 29       G_k, Xn_k and Un_k
