@@ -110,7 +110,7 @@ mutants:
 # Formal proofs
 # ----------------------------------------------------------------------------
 FORMAL_DIR  ?= $(BUILD_DIR)/formal
-FORMAL_JOBS := hds_regs hds_in hds_cal_update
+FORMAL_JOBS := hds_regs hds_in hds_cal_update hds_cal_count
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_JOBS))
 

@@ -209,6 +209,13 @@ CAL_COUNT     15:0   ACCEPTED     accepted blocks
 CAL_COUNT     31:16  REFUSED      refused blocks
 ============  =====  ===========  ==============================================
 
+ACCEPTED counts the blocks that the solver accepts, and REFUSED the blocks that
+it refuses. Each counter moves by exactly one for each such block, at the
+block's outcome edge, and both are zero after reset. They count modulo 2^16,
+so a counter that reads 65,535 (0xFFFF) reads 0 after its next block and
+counts on from there. The two counters are independent, and neither loses a
+count when an accepted and a refused block end at the same edge.
+
 The nine 48-bit block sums of the last completed block are read as two words
 each. The LO word holds bits 31:0 and bits 15:0 of the HI word hold bits
 47:32. Bits 31:16 of the HI word read as zero, and software sign-extends from

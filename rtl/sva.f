@@ -2,6 +2,7 @@
 // sva.f : Bound checkers of the default build
 // ============================================================================
 
+rtl/sva/hds_sva_pkg.sv
 rtl/sva/hds_in_checker.sv
 rtl/sva/hds_polar_checker.sv
 rtl/sva/hds_arg_checker.sv
@@ -13,3 +14,5 @@ dv/formal/hds_in_reference.sv
 dv/formal/hds_in_formal_checker.sv
 dv/formal/hds_regs_reference.sv
 dv/formal/hds_regs_formal_checker.sv
+dv/formal/hds_cal_count_reference.sv
+dv/formal/hds_cal_count_formal_checker.sv

@@ -2,6 +2,7 @@
 // sva_phase.f : Bound checkers of the phase-only build
 // ============================================================================
 
+rtl/sva/hds_sva_pkg.sv
 rtl/sva/hds_in_checker.sv
 rtl/sva/hds_polar_checker.sv
 rtl/sva/hds_arg_checker.sv

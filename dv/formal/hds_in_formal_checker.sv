@@ -47,31 +47,59 @@ module hds_in_formal_checker
   // Every accepted beat leaves once, InLatency edges later
   a_beats_balance :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_flight == line_count && in_flight <= CountWidth'(InLatency));
+      in_flight == line_count && in_flight <= CountWidth'(InLatency))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_beat_leaves :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_polar_slot.side.valid == accept_line_q[InLatency-1]);
+      in_polar_slot.side.valid == accept_line_q[InLatency-1])
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_no_extra_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_polar_slot.side.valid |-> in_flight != '0);
+      in_polar_slot.side.valid |-> in_flight != '0)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   // Slots from before the first edge after reset carry nothing
   a_live_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_polar_slot.side.live == (settled_q == CountWidth'(InLatency)));
+      in_polar_slot.side.live == (settled_q == CountWidth'(InLatency)))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_dead_slot_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !in_polar_slot.side.live |-> in_polar_slot.side == '0);
+      !in_polar_slot.side.live |-> in_polar_slot.side == '0)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_saturated_output :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_regs_saturated == in_polar_slot.side.saturated);
+      in_regs_saturated == in_polar_slot.side.saturated)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_ready_follows_enable :
-  assert property (@(posedge clk) s_axis_tready == regs_in_enable);
+  assert property (@(posedge clk) s_axis_tready == regs_in_enable)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
 endmodule
 

@@ -174,65 +174,125 @@ module hds_regs_formal_checker
   // Swap decisions of the datasheet table
   // ==========================================================================
   a_armed_model :
-  assert property (@(posedge clk) disable iff (!rst_n) bank_status.armed == armed_model_q);
+  assert property (@(posedge clk) disable iff (!rst_n) bank_status.armed == armed_model_q)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_gain_swap_table :
-  assert property (@(posedge clk) disable iff (!rst_n) gain_decide |-> ##2 gain_flip);
+  assert property (@(posedge clk) disable iff (!rst_n) gain_decide |-> ##2 gain_flip)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_branch_swap_table :
-  assert property (@(posedge clk) disable iff (!rst_n) branch_decide |-> ##2 branch_flip);
+  assert property (@(posedge clk) disable iff (!rst_n) branch_decide |-> ##2 branch_flip)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_gain_swap_decided :
-  assert property (@(posedge clk) disable iff (!rst_n) gain_flip |-> $past(gain_decided_q));
+  assert property (@(posedge clk) disable iff (!rst_n) gain_flip |-> $past(gain_decided_q))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_branch_swap_decided :
-  assert property (@(posedge clk) disable iff (!rst_n) branch_flip |-> $past(branch_decided_q));
+  assert property (@(posedge clk) disable iff (!rst_n) branch_flip |-> $past(branch_decided_q))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_missed_status :
-  assert property (@(posedge clk) disable iff (!rst_n) missed_set |=> status_q.missed);
+  assert property (@(posedge clk) disable iff (!rst_n) missed_set |=> status_q.missed)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_missed_cause :
   assert property (@(posedge clk) disable iff (!rst_n) check && $rose(
       status_q.missed
   ) |-> $past(
       missed_set
-  ));
+  ))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_swap_done_status :
-  assert property (@(posedge clk) disable iff (!rst_n) gain_flip |-> status_q.swap_done);
+  assert property (@(posedge clk) disable iff (!rst_n) gain_flip |-> status_q.swap_done)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_swap_done_cause :
   assert property (@(posedge clk) disable iff (!rst_n) check && $rose(
       status_q.swap_done
-  ) |-> gain_flip);
+  ) |-> gain_flip)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   // ==========================================================================
   // Swaps
   // ==========================================================================
   a_gain_swap_gap :
-  assert property (@(posedge clk) disable iff (!rst_n) gain_flip |=> !gain_flip [* SwapGap - 1]);
+  assert property (@(posedge clk) disable iff (!rst_n) gain_flip |=> !gain_flip [* SwapGap - 1])
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_branch_swap_gap :
   assert property (@(posedge clk) disable iff (!rst_n)
-      branch_flip |=> !branch_flip [* SwapGap - 1]);
+      branch_flip |=> !branch_flip [* SwapGap - 1])
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_gain_reload_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gain_flip |-> ##(ReloadAge) gain_shadow == gain_active);
+      gain_flip |-> ##(ReloadAge) gain_shadow == gain_active)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_branch_reload_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      branch_flip |-> ##(ReloadAge) branch_shadow == branch_active);
+      branch_flip |-> ##(ReloadAge) branch_shadow == branch_active)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_branch_swap_cause :
   assert property (@(posedge clk) disable iff (!rst_n) branch_flip && $past(
       check
   ) |-> $past(
       (strobe_armed && !cal_en_next) || commit_land, 2
-  ));
+  ))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_armed_cleared_by_swap :
-  assert property (@(posedge clk) disable iff (!rst_n) gain_flip |-> !$past(bank_status.armed));
+  assert property (@(posedge clk) disable iff (!rst_n) gain_flip |-> !$past(bank_status.armed))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   // ==========================================================================
   // Calibration updates
@@ -240,34 +300,62 @@ module hds_regs_formal_checker
   // A kept update commits 51 edges after its handshake unless CAL_EN changes
   a_update_commits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      update_land ##1 !cal_en_change_land [* PrepEdges] |-> ##2 branch_flip);
+      update_land ##1 !cal_en_change_land [* PrepEdges] |-> ##2 branch_flip)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_commit_cause :
   assert property (@(posedge clk) disable iff (!rst_n) branch_flip && cal_en_q && $past(
       check
   ) |-> $past(
       commit_land, 2
-  ));
+  ))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_pending_model :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bank_status.cal_pending == pending_q && (!pending_q || regs_cal_config.enable));
+      bank_status.cal_pending == pending_q && (!pending_q || regs_cal_config.enable))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_preparing_model :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bank_status.preparing == (prep_left_q != '0));
+      bank_status.preparing == (prep_left_q != '0))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_update_ready_rule :
   assert property (@(posedge clk) disable iff (!rst_n) check |-> regs_cal_update_ready == (CAL &&
-      regs_cal_config.enable && !bank_status.branch_closed && !pending_q));
+      regs_cal_config.enable && !bank_status.branch_closed && !pending_q))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_update_ready_open :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regs_cal_update_ready |-> branch_age >= AgeWidth'(ReloadAge) ##1 !branch_flip);
+      regs_cal_update_ready |-> branch_age >= AgeWidth'(ReloadAge) ##1 !branch_flip)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_update_ready_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regs_cal_config.enable && !regs_cal_update_ready |-> ready_wait_q < AgeWidth'(ReadyWaitMax));
+      regs_cal_config.enable && !regs_cal_update_ready |-> ready_wait_q < AgeWidth'(ReadyWaitMax))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   // ==========================================================================
   // APB writes to the shadows
@@ -275,39 +363,71 @@ module hds_regs_formal_checker
   a_gain_write_lands :
   assert property (@(posedge clk) disable iff (!rst_n) gain_land |=> !gain_flip && $past(
       written
-  ) == gain_shadow.gain && gain_age >= AgeWidth'(OpenAge));
+  ) == gain_shadow.gain && gain_age >= AgeWidth'(OpenAge))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_a1_write_lands :
   assert property (@(posedge clk) disable iff (!rst_n) a1_land |=> !branch_flip && $past(
       written
-  ) == branch_shadow.a1 && branch_age >= AgeWidth'(OpenAge));
+  ) == branch_shadow.a1 && branch_age >= AgeWidth'(OpenAge))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_a2_write_lands :
   assert property (@(posedge clk) disable iff (!rst_n) a2_land |=> !branch_flip && $past(
       written
-  ) == branch_shadow.a2 && branch_age >= AgeWidth'(OpenAge));
+  ) == branch_shadow.a2 && branch_age >= AgeWidth'(OpenAge))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_offset1_write_lands :
   assert property (@(posedge clk) disable iff (!rst_n) offset1_land |=> !branch_flip && $past(
       written
-  ) == branch_shadow.offset1 && branch_age >= AgeWidth'(OpenAge));
+  ) == branch_shadow.offset1 && branch_age >= AgeWidth'(OpenAge))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_offset2_write_lands :
   assert property (@(posedge clk) disable iff (!rst_n) offset2_land |=> !branch_flip && $past(
       written
-  ) == branch_shadow.offset2 && branch_age >= AgeWidth'(OpenAge));
+  ) == branch_shadow.offset2 && branch_age >= AgeWidth'(OpenAge))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_branch_write_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      a1_land || a2_land || offset1_land || offset2_land |-> !regs_cal_config.enable);
+      a1_land || a2_land || offset1_land || offset2_land |-> !regs_cal_config.enable)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_bank_write_completes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bank_write.field != FieldNone |-> write_land);
+      bank_write.field != FieldNone |-> write_land)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_write_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-      psel && penable && !pready |-> write_wait_q < AgeWidth'(WriteWaitMax));
+      psel && penable && !pready |-> write_wait_q < AgeWidth'(WriteWaitMax))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   // Shadow writes end in error only as the error table gives
   logic shadow_write_done;
@@ -316,17 +436,29 @@ module hds_regs_formal_checker
 
   a_gain_write_no_error :
   assert property (@(posedge clk) disable iff (!rst_n)
-      shadow_write_done && paddr == GainShadowAddr |-> !pslverr);
+      shadow_write_done && paddr == GainShadowAddr |-> !pslverr)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_offset_write_error :
   assert property (@(posedge clk) disable iff (!rst_n)
       shadow_write_done && (paddr == Offset1ShadowAddr || paddr == Offset2ShadowAddr)
-      |-> pslverr == regs_cal_config.enable);
+      |-> pslverr == regs_cal_config.enable)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_amplitude_write_error :
   assert property (@(posedge clk) disable iff (!rst_n)
       shadow_write_done && (paddr == A1ShadowAddr || paddr == A2ShadowAddr)
-      |-> pslverr == (regs_cal_config.enable || written == '0));
+      |-> pslverr == (regs_cal_config.enable || written == '0))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   // Shadow contents change only where something lands in them
   a_gain_shadow_source :
@@ -334,14 +466,22 @@ module hds_regs_formal_checker
       gain_shadow
   ) |-> $past(
       gain_land
-  ) || gain_reload);
+  ) || gain_reload)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_branch_fields_source :
   assert property (@(posedge clk) disable iff (!rst_n) check && !branch_flip && $changed(
       {branch_shadow.a1, branch_shadow.a2, branch_shadow.offset1, branch_shadow.offset2}
   ) |-> $past(
       a1_land || a2_land || offset1_land || offset2_land || update_land
-  ) || branch_reload);
+  ) || branch_reload)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_branch_derived_source :
   assert property (@(posedge clk) disable iff (!rst_n) check && !branch_flip && $changed(
@@ -349,11 +489,19 @@ module hds_regs_formal_checker
        branch_shadow.recip1_shift, branch_shadow.recip2, branch_shadow.recip2_shift}
   ) |-> $past(
       prep_store
-  ) || branch_reload);
+  ) || branch_reload)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_enable_reload :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cal_en_change && branch_age >= AgeWidth'(OpenAge) |-> branch_shadow == branch_active);
+      cal_en_change && branch_age >= AgeWidth'(OpenAge) |-> branch_shadow == branch_active)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
 endmodule
 

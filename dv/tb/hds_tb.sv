@@ -23,10 +23,15 @@ module hds_tb #(
   hds_apb_if    apb_if (.clk(clk));
   hds_out_if    out_if (.clk(clk));
 
+  // A netlist has its build fixed and takes no parameters
+`ifdef HDS_NETLIST
+  hds_top u_dut (
+`else
   hds_top #(
     .CARTESIAN(CARTESIAN),
     .CAL      (CAL)
   ) u_dut (
+`endif
     .clk           (clk),
     .rst_n         (sys_if.rst_n),
     .s_axis_tdata  (sample_if.tdata),
@@ -74,6 +79,25 @@ module hds_tb #(
     if (result_printed) return;
     result_printed = 1'b1;
     $display("HDS_RESULT %s", pass ? "PASS" : "FAIL");
+  endfunction
+
+  // Errors that the simulator itself counted, from $error in any scope. The
+  // count can be read only in a Verilator build, which runs on past an error.
+  function automatic int unsigned simulator_errors();
+`ifdef VERILATOR
+    return $c32("Verilated::threadContextp()->errorCount()");
+`else
+    return 0;
+`endif
+  endfunction
+
+  // Failed assertions of the bound checkers, of which a netlist has none
+  function automatic int unsigned checker_failures();
+`ifdef HDS_NETLIST
+    return 0;
+`else
+    return hds_sva_pkg::failures;
+`endif
   endfunction
 
   // --------------------------------------------------------------------------
@@ -134,9 +158,15 @@ module hds_tb #(
     test.run();
     env.finish();
 
-    $display("%0d checks, %0d errors", hds_log::checks, hds_log::errors);
+    // Let the checkers of the last edges report before the verdict
+    @(negedge clk);
+    #1;
+
+    $display("%0d checks, %0d errors, %0d failed assertions, %0d simulator errors",
+             hds_log::checks, hds_log::errors, checker_failures(), simulator_errors());
     if (hds_log::checks == 0) $error("the test checked nothing");
-    if (hds_log::errors == 0 && hds_log::checks > 0) begin
+    if (hds_log::errors == 0 && hds_log::checks > 0 && checker_failures() == 0 &&
+        simulator_errors() == 0) begin
       print_result(1'b1);
       $finish;
     end else begin

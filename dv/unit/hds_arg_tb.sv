@@ -288,11 +288,18 @@ module hds_arg_tb;
       errors++;
       $error("%0d required cases were not reached", holes);
     end
+    // Let the checkers of the last edge report before the verdict
+    #1;
     $display("hds_arg_tb: %0d cycles, %0d slots checked, %0d resets, %0d errors", cycle,
              coverage.checked, resets, errors);
-    if (errors == 0 && coverage.checked > 0) $display("HDS_RESULT PASS");
-    else $display("HDS_RESULT FAIL");
-    $finish;
+    $display("hds_arg_tb: %0d failed assertions", hds_sva_pkg::failures);
+    if (errors == 0 && hds_sva_pkg::failures == 0 && coverage.checked > 0) begin
+      $display("HDS_RESULT PASS");
+      $finish;
+    end else begin
+      $display("HDS_RESULT FAIL");
+      $fatal(1, "hds_arg_tb: test %s failed", test);
+    end
   end
 
   // --------------------------------------------------------------------------

@@ -132,7 +132,10 @@ module hds_arg_checker
     a_arg_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
         arg_asin_slot.side.live |-> arg_asin_slot.arg[k] <= ArgMax)
-    else $error("hds_arg: branch %0d argument above 741455", k + 1);
+    else begin
+      hds_sva_pkg::failed();
+      $error("hds_arg: branch %0d argument above 741455", k + 1);
+    end
 
     c_cosine_mode :
     cover property (@(posedge clk) disable iff (!rst_n)
@@ -151,7 +154,10 @@ module hds_arg_checker
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) arg_asin_slot.side.live |-> output_known)
-  else $error("hds_arg: unknown field in a live slot");
+  else begin
+    hds_sva_pkg::failed();
+    $error("hds_arg: unknown field in a live slot");
+  end
 
   // --------------------------------------------------------------------------
   // Divider and square root ranges
@@ -160,19 +166,28 @@ module hds_arg_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       recip_settled && recip_known && recip_mag >= DivisorMin |->
       recip_low <= DividendTop && recip_high > DividendTop)
-  else $error("hds_arg: reciprocal is not floor(2^35 / mag)");
+  else begin
+    hds_sva_pkg::failed();
+    $error("hds_arg: reciprocal is not floor(2^35 / mag)");
+  end
 
   a_radicand_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       distance_known && upper_distance_s3 != '0 && lower_distance_s3 != '0 |->
       ##(RadicandStage - 3) radicand_s7 >= RadicandMin)
-  else $error("hds_arg: radicand below 2^38 for non-zero distances");
+  else begin
+    hds_sva_pkg::failed();
+    $error("hds_arg: radicand below 2^38 for non-zero distances");
+  end
 
   a_root_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
       root_settled && root_known |->
       root_low <= wide_t'(root_radicand) && root_high > wide_t'(root_radicand))
-  else $error("hds_arg: root is not floor(sqrt(radicand))");
+  else begin
+    hds_sva_pkg::failed();
+    $error("hds_arg: root is not floor(sqrt(radicand))");
+  end
 
   // --------------------------------------------------------------------------
   // Sideband, theta and limit slots
@@ -180,18 +195,27 @@ module hds_arg_checker
   a_side_through :
   assert property (@(posedge clk) disable iff (!rst_n)
       settled && side_known |-> arg_asin_slot.side == input_s[ArgLatency].side)
-  else $error("hds_arg: sideband changed on the way through");
+  else begin
+    hds_sva_pkg::failed();
+    $error("hds_arg: sideband changed on the way through");
+  end
 
   a_theta_through :
   assert property (@(posedge clk) disable iff (!rst_n)
       settled && arg_asin_slot.side.live |-> arg_asin_slot.theta == input_s[ArgLatency].theta)
-  else $error("hds_arg: theta changed on the way through");
+  else begin
+    hds_sva_pkg::failed();
+    $error("hds_arg: theta changed on the way through");
+  end
 
   a_upper_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
       at_upper |-> arg_asin_slot.arg == '0 && arg_asin_slot.sine_mode == 2'b11 &&
       arg_asin_slot.negative == 2'b00)
-  else $error("hds_arg: upper-limit slot not at angles 0 and 0");
+  else begin
+    hds_sva_pkg::failed();
+    $error("hds_arg: upper-limit slot not at angles 0 and 0");
+  end
 
   a_lower_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -199,14 +223,20 @@ module hds_arg_checker
       arg_asin_slot.sine_mode == (out_diff == '0 ? 2'b00 : 2'b11) &&
       arg_asin_slot.negative[0] == out_diff[DiffWidth-1] &&
       arg_asin_slot.negative[1] == (!out_diff[DiffWidth-1] && out_diff != '0))
-  else $error("hds_arg: lower-limit slot not at its limit angles");
+  else begin
+    hds_sva_pkg::failed();
+    $error("hds_arg: lower-limit slot not at its limit angles");
+  end
 
   a_matched_branches :
   assert property (@(posedge clk) disable iff (!rst_n)
       computed && matched |-> arg_asin_slot.arg[0] == arg_asin_slot.arg[1] &&
       arg_asin_slot.sine_mode[0] == arg_asin_slot.sine_mode[1] &&
       arg_asin_slot.negative[0] == arg_asin_slot.negative[1])
-  else $error("hds_arg: matched branches left with different fields");
+  else begin
+    hds_sva_pkg::failed();
+    $error("hds_arg: matched branches left with different fields");
+  end
 
 endmodule
 

@@ -134,7 +134,10 @@ module hds_asin_checker
     a_argument_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
         in_computed |-> arg_asin_slot.arg[k] <= ArgMax)
-    else $error("hds_asin: branch %0d argument %0d above 1/sqrt(2)", k + 1, arg_asin_slot.arg[k]);
+    else begin
+      hds_sva_pkg::failed();
+      $error("hds_asin: branch %0d argument %0d above 1/sqrt(2)", k + 1, arg_asin_slot.arg[k]);
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -155,7 +158,10 @@ module hds_asin_checker
       ) && in_range(
           half_s[k][i].y_down
       ) && half_s[k][i].target <= TargetMax)
-      else $error("hds_asin: branch %0d out of range in iteration %0d", k + 1, i);
+      else begin
+        hds_sva_pkg::failed();
+        $error("hds_asin: branch %0d out of range in iteration %0d", k + 1, i);
+      end
 
       if (i > 1) begin : g_state
         a_state_range :
@@ -164,7 +170,10 @@ module hds_asin_checker
         ) && in_range(
             state_s[k][i].y
         ))
-        else $error("hds_asin: branch %0d out of range after iteration %0d", k + 1, i - 1);
+        else begin
+          hds_sva_pkg::failed();
+          $error("hds_asin: branch %0d out of range after iteration %0d", k + 1, i - 1);
+        end
       end
     end
   end
@@ -191,7 +200,10 @@ module hds_asin_checker
       a_direction :
       assert property (@(posedge clk) disable iff (!rst_n)
           computed_s[2*i-1] |-> half_s[k][i].up == up_expected_q)
-      else $error("hds_asin: branch %0d direction wrong in iteration %0d", k + 1, i);
+      else begin
+        hds_sva_pkg::failed();
+        $error("hds_asin: branch %0d direction wrong in iteration %0d", k + 1, i);
+      end
     end
   end
 
@@ -200,30 +212,45 @@ module hds_asin_checker
   // --------------------------------------------------------------------------
   a_side_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(asin_combine_slot.side))
-  else $error("hds_asin: unknown sideband at the output");
+  else begin
+    hds_sva_pkg::failed();
+    $error("hds_asin: unknown sideband at the output");
+  end
 
   a_valid_live :
   assert property (@(posedge clk) disable iff (!rst_n)
       asin_combine_slot.side.valid |-> asin_combine_slot.side.live)
-  else $error("hds_asin: valid slot that is not live");
+  else begin
+    hds_sva_pkg::failed();
+    $error("hds_asin: valid slot that is not live");
+  end
 
   a_side_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
       settled |-> asin_combine_slot.side == entry_s[AsinLatency].side)
-  else $error("hds_asin: sideband not delayed by %0d cycles", AsinLatency);
+  else begin
+    hds_sva_pkg::failed();
+    $error("hds_asin: sideband not delayed by %0d cycles", AsinLatency);
+  end
 
   a_theta_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
       settled && asin_combine_slot.side.live |->
       asin_combine_slot.theta == entry_s[AsinLatency].theta)
-  else $error("hds_asin: theta not delayed by %0d cycles", AsinLatency);
+  else begin
+    hds_sva_pkg::failed();
+    $error("hds_asin: theta not delayed by %0d cycles", AsinLatency);
+  end
 
   // Identical operands must leave as identical angles in the same slot.
   a_branch_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
       settled && entry_s[AsinLatency].matched |->
       asin_combine_slot.alpha1 == asin_combine_slot.alpha2)
-  else $error("hds_asin: matched branches left with different angles");
+  else begin
+    hds_sva_pkg::failed();
+    $error("hds_asin: matched branches left with different angles");
+  end
 
   // --------------------------------------------------------------------------
   // Forced angles
@@ -255,13 +282,19 @@ module hds_asin_checker
   a_upper_forced :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_upper |-> asin_combine_slot.alpha1 == '0 && asin_combine_slot.alpha2 == '0)
-  else $error("hds_asin: upper limit angles not forced");
+  else begin
+    hds_sva_pkg::failed();
+    $error("hds_asin: upper limit angles not forced");
+  end
 
   a_lower_forced :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_lower |-> asin_combine_slot.alpha1 == lower_alpha1 &&
       asin_combine_slot.alpha2 == lower_alpha2)
-  else $error("hds_asin: lower limit angles not forced");
+  else begin
+    hds_sva_pkg::failed();
+    $error("hds_asin: lower limit angles not forced");
+  end
 
 endmodule
 

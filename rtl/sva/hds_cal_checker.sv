@@ -47,10 +47,18 @@ module hds_cal_checker
   // Feedback ready
   // ==========================================================================
   a_ready_first_edge :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(rst_n) |-> !fb_axis_tready);
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(rst_n) |-> !fb_axis_tready)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_ready_after_first_edge :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> fb_axis_tready);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> fb_axis_tready)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   // ==========================================================================
   // Fill count before accumulation
@@ -77,7 +85,11 @@ module hds_cal_checker
       align_cal_fill_done
   ) && ($past(
       since_clear_q
-  ) >= CountWidth'(block_delay_q) + CountWidth'(FeedbackStages)));
+  ) >= CountWidth'(block_delay_q) + CountWidth'(FeedbackStages)))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   // ==========================================================================
   // No pair while calibration is disabled
@@ -85,7 +97,11 @@ module hds_cal_checker
   a_no_pair_disabled :
   assert property (@(posedge clk) disable iff (!rst_n)
       !regs_cal_config.enable |=> !align_corr_accumulate && !correlator_accumulate_s1 &&
-      !correlator_accumulate_s2);
+      !correlator_accumulate_s2)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_pair_enabled :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -95,7 +111,11 @@ module hds_cal_checker
       regs_cal_config.enable, 2
   ) && $past(
       regs_cal_config.enable, 3
-  ));
+  ))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   // ==========================================================================
   // Segmented sums against whole-width sums
@@ -104,9 +124,17 @@ module hds_cal_checker
   // 48-bit sum of the products of its pairs.
   for (genvar sum = 0; sum < SumCount; sum++) begin : g_carry
     a_carry_low_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) correlator_carry_low[sum] != 2'd3);
+    assert property (@(posedge clk) disable iff (!rst_n) correlator_carry_low[sum] != 2'd3)
+    else begin
+      hds_sva_pkg::failed();
+      $error;
+    end
     a_carry_high_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) correlator_carry_high[sum] != 2'd3);
+    assert property (@(posedge clk) disable iff (!rst_n) correlator_carry_high[sum] != 2'd3)
+    else begin
+      hds_sva_pkg::failed();
+      $error;
+    end
   end
 
   typedef logic signed [SumWidth-1:0] sum_t;
@@ -184,7 +212,11 @@ module hds_cal_checker
   a_block_sums :
   assert property (@(posedge clk) disable iff (!rst_n)
       compare_q |-> cal_regs_sums == hds_cal_sums_t'({block_q[0], block_q[1], block_q[2], block_q[3], block_q[4],
-      block_q[5], block_q[6], block_q[7], block_q[8]}));
+      block_q[5], block_q[6], block_q[7], block_q[8]}))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   // ==========================================================================
   // Solve time
@@ -202,7 +234,11 @@ module hds_cal_checker
   end
 
   a_solve_time :
-  assert property (@(posedge clk) disable iff (!rst_n) busy_cycles_q <= CountWidth'(SolveLimit));
+  assert property (@(posedge clk) disable iff (!rst_n) busy_cycles_q <= CountWidth'(SolveLimit))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   // The solver reads the copied sums until its outcome, so no copy may land
   // during a solve
@@ -211,7 +247,11 @@ module hds_cal_checker
       solver_cal_busy
   ) |-> $stable(
       cal_regs_sums
-  ));
+  ))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   // ==========================================================================
   // Update handshake
@@ -221,19 +261,35 @@ module hds_cal_checker
       cal_regs_update_valid && !regs_cal_update_ready |=>
       !regs_cal_config.enable || (cal_regs_update_valid && $stable(
       cal_regs_update
-  )));
+  )))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_update_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cal_regs_update_valid && regs_cal_update_ready |=> !cal_regs_update_valid);
+      cal_regs_update_valid && regs_cal_update_ready |=> !cal_regs_update_valid)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_update_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cal_regs_update_valid |-> (cal_regs_update.a1 != '0) && (cal_regs_update.a2 != '0));
+      cal_regs_update_valid |-> (cal_regs_update.a1 != '0) && (cal_regs_update.a2 != '0))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_update_state_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (update_cal_state.a1 >= StateWidth'(9'd256)) && (update_cal_state.a2 >= StateWidth'(9'd256)));
+      (update_cal_state.a1 >= StateWidth'(9'd256)) && (update_cal_state.a2 >= StateWidth'(9'd256)))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   // ==========================================================================
   // Nothing after a disable
@@ -254,43 +310,71 @@ module hds_cal_checker
 
   a_no_update_disabled :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !regs_cal_config.enable |-> !cal_regs_update_valid);
+      !regs_cal_config.enable |-> !cal_regs_update_valid)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_update_after_block :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       cal_regs_update_valid
-  ) |-> since_enable_q > CountWidth'(BlockPairs));
+  ) |-> since_enable_q > CountWidth'(BlockPairs))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_no_outcome_disabled :
   assert property (@(posedge clk) disable iff (!rst_n)
-      solver_cal_outcome_valid |-> regs_cal_config.enable && since_enable_q > CountWidth'(BlockPairs));
+      solver_cal_outcome_valid |-> regs_cal_config.enable && since_enable_q > CountWidth'(BlockPairs))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_no_event_disabled :
   assert property (@(posedge clk) disable iff (!rst_n)
       (cal_regs_event.accepted || cal_regs_event.refused || cal_regs_event.overrun) |->
       $past(
       regs_cal_config.enable
-  ));
+  ))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   // ==========================================================================
   // Outcomes
   // ==========================================================================
   a_one_outcome :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(cal_regs_event.accepted && cal_regs_event.refused));
+      !(cal_regs_event.accepted && cal_regs_event.refused))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_accepted_quality :
   assert property (@(posedge clk) disable iff (!rst_n)
       cal_regs_event.accepted |-> cal_regs_result.quality >= $past(
       regs_cal_config.min_quality
-  ));
+  ))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_refused_quality :
   assert property (@(posedge clk) disable iff (!rst_n)
       cal_regs_event.refused && (cal_regs_result.reason == RefuseQuality) |->
       (cal_regs_result.quality < $past(
       regs_cal_config.min_quality
-  )) || (cal_regs_result.quality == '0));
+  )) || (cal_regs_result.quality == '0))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   // Each kind of outcome leaves a fixed number of edges after the block end
   localparam int unsigned AcceptedEdges = 470;
@@ -325,24 +409,40 @@ module hds_cal_checker
 
   a_outcome_edge :
   assert property (@(posedge clk) disable iff (!rst_n)
-      solver_cal_outcome_valid |-> since_start_q == outcome_edges);
+      solver_cal_outcome_valid |-> since_start_q == outcome_edges)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_magnitudes_scaled :
   assert property (@(posedge clk) disable iff (!rst_n)
       solver_cal_outcome_valid && solver_cal_outcome.accepted |->
-      solver_cal_outcome.gain1_mag[15] || solver_cal_outcome.gain2_mag[15]);
+      solver_cal_outcome.gain1_mag[15] || solver_cal_outcome.gain2_mag[15])
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   // ==========================================================================
   // Delay line
   // ==========================================================================
   a_line_no_collision :
   assert property (@(posedge clk) disable iff (!rst_n)
-      line_read_enable |-> line_read_address != line_write_address);
+      line_read_enable |-> line_read_address != line_write_address)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_known_outputs :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {cal_regs_update_valid, cal_regs_event, cal_regs_result}
-  ));
+  ))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
 endmodule
 

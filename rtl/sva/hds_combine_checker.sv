@@ -131,32 +131,50 @@ module hds_combine_checker
   a_input_valid_live :
   assert property (@(posedge clk) disable iff (!rst_n)
       asin_combine_slot.side.valid |-> asin_combine_slot.side.live)
-  else $error("hds_combine: valid slot that is not live");
+  else begin
+    hds_sva_pkg::failed();
+    $error("hds_combine: valid slot that is not live");
+  end
 
   for (genvar stage = 1; stage <= ControlStages; stage++) begin : g_stage
     a_stage_valid_live :
     assert property (@(posedge clk) disable iff (!rst_n)
         control_s[stage][ControlValid] |-> control_s[stage][ControlLive])
-    else $error("hds_combine: stage %0d holds a valid slot that is not live", stage);
+    else begin
+      hds_sva_pkg::failed();
+      $error("hds_combine: stage %0d holds a valid slot that is not live", stage);
+    end
   end
 
   a_output_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(combine_out_branch))
-  else $error("hds_combine: unknown output");
+  else begin
+    hds_sva_pkg::failed();
+    $error("hds_combine: unknown output");
+  end
 
   a_fill_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !settled |-> combine_out_branch == IdleOut)
-  else $error("hds_combine: output not idle after reset");
+  else begin
+    hds_sva_pkg::failed();
+    $error("hds_combine: output not idle after reset");
+  end
 
   a_idle_pair :
   assert property (@(posedge clk) disable iff (!rst_n)
       settled && !entry_s[Latency].live |-> combine_out_branch == IdleOut)
-  else $error("hds_combine: slot not live left without the idle pair");
+  else begin
+    hds_sva_pkg::failed();
+    $error("hds_combine: slot not live left without the idle pair");
+  end
 
   a_valid_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
       settled |-> combine_out_branch.valid == (entry_s[Latency].live && entry_s[Latency].valid))
-  else $error("hds_combine: valid not delayed by %0d cycles", Latency);
+  else begin
+    hds_sva_pkg::failed();
+    $error("hds_combine: valid not delayed by %0d cycles", Latency);
+  end
 
   // Both branches of one slot leave together and match theta, angles and offsets.
   a_branch_latency :
@@ -164,7 +182,10 @@ module hds_combine_checker
       settled && entry_s[Latency].live |->
       phase_t'(combine_out_branch.phase1 + combine_out_branch.phase2) ==
       entry_s[Latency].phase_sum)
-  else $error("hds_combine: phase1 + phase2 differs from its slot");
+  else begin
+    hds_sva_pkg::failed();
+    $error("hds_combine: phase1 + phase2 differs from its slot");
+  end
 
   // --------------------------------------------------------------------------
   // Cartesian outputs
@@ -176,31 +197,46 @@ module hds_combine_checker
     assert property (@(posedge clk) disable iff (!rst_n) power(
         combine_out_branch.i1, combine_out_branch.q1
     ) inside {[PowerMin : PowerMax]})
-    else $error("hds_combine: branch 1 amplitude out of range");
+    else begin
+      hds_sva_pkg::failed();
+      $error("hds_combine: branch 1 amplitude out of range");
+    end
 
     a_amplitude2 :
     assert property (@(posedge clk) disable iff (!rst_n) power(
         combine_out_branch.i2, combine_out_branch.q2
     ) inside {[PowerMin : PowerMax]})
-    else $error("hds_combine: branch 2 amplitude out of range");
+    else begin
+      hds_sva_pkg::failed();
+      $error("hds_combine: branch 2 amplitude out of range");
+    end
 
     a_quadrant1 :
     assert property (@(posedge clk) disable iff (!rst_n) quadrant_ok(
         combine_out_branch.phase1, combine_out_branch.i1, combine_out_branch.q1
     ))
-    else $error("hds_combine: branch 1 I/Q not in the quadrant of its phase word");
+    else begin
+      hds_sva_pkg::failed();
+      $error("hds_combine: branch 1 I/Q not in the quadrant of its phase word");
+    end
 
     a_quadrant2 :
     assert property (@(posedge clk) disable iff (!rst_n) quadrant_ok(
         combine_out_branch.phase2, combine_out_branch.i2, combine_out_branch.q2
     ))
-    else $error("hds_combine: branch 2 I/Q not in the quadrant of its phase word");
+    else begin
+      hds_sva_pkg::failed();
+      $error("hds_combine: branch 2 I/Q not in the quadrant of its phase word");
+    end
   end else begin : g_phase_only
     a_cartesian_zero :
     assert property (@(posedge clk) disable iff (!rst_n)
         combine_out_branch.i1 == '0 && combine_out_branch.q1 == '0 &&
         combine_out_branch.i2 == '0 && combine_out_branch.q2 == '0)
-    else $error("hds_combine: Cartesian outputs not zero in the phase-only build");
+    else begin
+      hds_sva_pkg::failed();
+      $error("hds_combine: Cartesian outputs not zero in the phase-only build");
+    end
   end
 
 endmodule

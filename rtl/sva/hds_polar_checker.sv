@@ -123,11 +123,19 @@ module hds_polar_checker
 
   a_norm_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      side_s[3].live && !side_s[3].zero |-> norm_top[NormTop]);
+      side_s[3].live && !side_s[3].zero |-> norm_top[NormTop])
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_norm_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      side_s[3].live && side_s[3].zero |-> norm_top == '0);
+      side_s[3].live && side_s[3].zero |-> norm_top == '0)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   // --------------------------------------------------------------------------
   // CORDIC paths, four bits wider
@@ -154,7 +162,11 @@ module hds_polar_checker
       cordic_x_s[CordicFirst], expected_x_s[CordicFirst]
   ) && path_equal(
       cordic_y_s[CordicFirst], expected_y_s[CordicFirst]
-  ));
+  ))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   for (genvar i = 1; i < Iterations; i++) begin : g_iteration
     localparam int unsigned Stage = CordicFirst + i;
@@ -185,13 +197,21 @@ module hds_polar_checker
         cordic_x_s[Stage], expected_x_s[Stage]
     ) && path_equal(
         cordic_y_s[Stage], expected_y_s[Stage]
-    ));
+    ))
+    else begin
+      hds_sva_pkg::failed();
+      $error;
+    end
 
     a_range :
     assert property (@(posedge clk) disable iff (!rst_n)
         side_s[Stage].live
         |-> cordic_x_s[Stage] >= 0 && WideWidth'(cordic_x_s[Stage]) <= XMax
-            && WideWidth'(cordic_y_s[Stage]) <= YMax && WideWidth'(cordic_y_s[Stage]) >= -YMax);
+            && WideWidth'(cordic_y_s[Stage]) <= YMax && WideWidth'(cordic_y_s[Stage]) >= -YMax)
+    else begin
+      hds_sva_pkg::failed();
+      $error;
+    end
 
     if (i >= 2) begin : g_angle
       wide_t previous_angle;
@@ -212,7 +232,11 @@ module hds_polar_checker
       a_angle :
       assert property (@(posedge clk) disable iff (!rst_n) side_s[Stage].live |-> path_equal(
           cordic_angle_s[Stage], expected_angle
-      ) && expected_angle <= AngleMax && expected_angle >= -AngleMax);
+      ) && expected_angle <= AngleMax && expected_angle >= -AngleMax)
+      else begin
+        hds_sva_pkg::failed();
+        $error;
+      end
     end
   end
 
@@ -223,32 +247,60 @@ module hds_polar_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       side_out.live && !side_out.zero
       |-> polar_arg_slot.mag >= MagMin && polar_arg_slot.mag <= MagMax
-          && polar_arg_slot.shift != '0 && polar_arg_slot.shift <= ShiftMax);
+          && polar_arg_slot.shift != '0 && polar_arg_slot.shift <= ShiftMax)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_zero_output :
   assert property (@(posedge clk) disable iff (!rst_n)
       side_out.zero
       |-> side_out.live && side_out.lower && !side_out.upper && polar_arg_slot.theta == '0
-          && polar_arg_slot.mag == '0 && polar_arg_slot.shift == '0);
+          && polar_arg_slot.mag == '0 && polar_arg_slot.shift == '0)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_idle_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      side_out.live && side_out.idle |-> side_out.zero && !side_out.valid);
+      side_out.live && side_out.idle |-> side_out.zero && !side_out.valid)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_valid_live :
-  assert property (@(posedge clk) disable iff (!rst_n) side_out.valid |-> side_out.live);
+  assert property (@(posedge clk) disable iff (!rst_n) side_out.valid |-> side_out.live)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_flags_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-      side_out.upper || side_out.lower || side_out.zero |-> side_out.live);
+      side_out.upper || side_out.lower || side_out.zero |-> side_out.live)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_flags_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) !(side_out.upper && side_out.lower));
+  assert property (@(posedge clk) disable iff (!rst_n) !(side_out.upper && side_out.lower))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_status :
   assert property (@(posedge clk) disable iff (!rst_n)
       polar_regs_upper == (side_out.upper && side_out.valid)
-      && polar_regs_lower == (side_out.lower && side_out.valid));
+      && polar_regs_lower == (side_out.lower && side_out.valid))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_energy_clamp :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -256,7 +308,11 @@ module hds_polar_checker
       |-> (side_out.lower ? polar_arg_slot.energy == lower_out[EnergyWidth-1:0]
          : side_out.upper ? polar_arg_slot.energy == upper_out[EnergyWidth-1:0]
          : (LimitWidth'(polar_arg_slot.energy) > lower_out
-            && LimitWidth'(polar_arg_slot.energy) < upper_out)));
+            && LimitWidth'(polar_arg_slot.energy) < upper_out)))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   // --------------------------------------------------------------------------
   // Against the entering slot
@@ -264,18 +320,30 @@ module hds_polar_checker
   a_side_latency :
   assert property (@(posedge clk) disable iff (!rst_n) (settled == 5'(PolarLatency)) |-> passed(
       side_out
-  ) == entry_s[PolarLatency].side && side_out.zero == entry_s[PolarLatency].zero);
+  ) == entry_s[PolarLatency].side && side_out.zero == entry_s[PolarLatency].zero)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_limit_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
       (settled == 5'(PolarLatency)) && side_out.live
       |-> side_out.lower == (entry_s[PolarLatency].energy <= lower_out)
-          && side_out.upper == (entry_s[PolarLatency].energy >= upper_out && !side_out.lower));
+          && side_out.upper == (entry_s[PolarLatency].energy >= upper_out && !side_out.lower))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_energy_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
       (settled == 5'(PolarLatency)) && side_out.live && !side_out.upper && !side_out.lower
-      |-> LimitWidth'(polar_arg_slot.energy) == entry_s[PolarLatency].energy);
+      |-> LimitWidth'(polar_arg_slot.energy) == entry_s[PolarLatency].energy)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
 endmodule
 

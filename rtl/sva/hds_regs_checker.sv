@@ -74,7 +74,11 @@ module hds_regs_checker
   // APB protocol, master side
   // --------------------------------------------------------------------------
   a_apb_setup_then_access :
-  assert property (@(posedge clk) disable iff (!rst_n) setup |=> access);
+  assert property (@(posedge clk) disable iff (!rst_n) setup |=> access)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_apb_setup_stable :
   assert property (@(posedge clk) disable iff (!rst_n) setup |=> $stable(
@@ -85,7 +89,11 @@ module hds_regs_checker
       pwdata
   ) && $stable(
       pstrb
-  ));
+  ))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_apb_wait_stable :
   assert property (@(posedge clk) disable iff (!rst_n) access && !pready |=> access && $stable(
@@ -96,53 +104,97 @@ module hds_regs_checker
       pwdata
   ) && $stable(
       pstrb
-  ));
+  ))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   // --------------------------------------------------------------------------
   // APB protocol, slave side
   // --------------------------------------------------------------------------
   a_apb_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready && !pslverr);
+  assert property (@(posedge clk) !rst_n |-> !pready && !pslverr)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_apb_ready_only_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) pready |-> access);
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> access)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_apb_error_with_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_apb_read_no_wait :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       setup
-  ) && access && !pwrite |-> pready);
+  ) && access && !pwrite |-> pready)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   // The only wait is a write to the shadow of a closed bank
   a_apb_wait_reason :
   assert property (@(posedge clk) disable iff (!rst_n) access && !pready && $past(
       rst_n
   ) |-> pwrite &&
-      ((gain_target && bank_status.gain_closed) || (branch_target && bank_status.branch_closed)));
+      ((gain_target && bank_status.gain_closed) || (branch_target && bank_status.branch_closed)))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_apb_open_no_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-      setup && !(pwrite && (gain_target || branch_target)) |=> pready);
+      setup && !(pwrite && (gain_target || branch_target)) |=> pready)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_apb_unmapped_error :
-  assert property (@(posedge clk) disable iff (!rst_n) done && !reg_mapped |-> pslverr);
+  assert property (@(posedge clk) disable iff (!rst_n) done && !reg_mapped |-> pslverr)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   // Writes land from the copy taken in the setup phase, which must match the bus
   a_apb_access_captured :
   assert property (@(posedge clk) disable iff (!rst_n) access |->
       access_q.write == pwrite && access_q.target == reg_sel &&
-      access_q.strobe == pstrb[1:0] && access_q.data == pwdata[CoeffWidth-1:0]);
+      access_q.strobe == pstrb[1:0] && access_q.data == pwdata[CoeffWidth-1:0])
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_apb_cal_owned_error :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done && pwrite && branch_target && cal_enable_q |-> pslverr);
+      done && pwrite && branch_target && cal_enable_q |-> pslverr)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   // An erroring write changes nothing
   a_apb_error_no_effect :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done && pslverr |-> bank_write.field == FieldNone && !arm && !disarm && !ctrl_write);
+      done && pslverr |-> bank_write.field == FieldNone && !arm && !disarm && !ctrl_write)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_apb_error_no_control :
   assert property (@(posedge clk) disable iff (!rst_n) done && pwrite && pslverr |=> $stable(
@@ -151,7 +203,11 @@ module hds_regs_checker
       cal_enable_q
   ) && $stable(
       int_enable_q
-  ));
+  ))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   // --------------------------------------------------------------------------
   // Active copies
@@ -166,17 +222,29 @@ module hds_regs_checker
     a_gain_active_kept :
     assert property (@(posedge clk) disable iff (!rst_n) (regs_in_gain_ptr == copy) |=> $stable(
         regs_path_gain_bank[copy]
-    ));
+    ))
+    else begin
+      hds_sva_pkg::failed();
+      $error;
+    end
 
     a_branch_active_kept :
     assert property (@(posedge clk) disable iff (!rst_n) (regs_in_branch_ptr == copy) |=> $stable(
         regs_path_branch_bank[copy]
-    ));
+    ))
+    else begin
+      hds_sva_pkg::failed();
+      $error;
+    end
   end
 
   a_pointer_status :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bank_status.gain_ptr == regs_in_gain_ptr && bank_status.branch_ptr == regs_in_branch_ptr);
+      bank_status.gain_ptr == regs_in_gain_ptr && bank_status.branch_ptr == regs_in_branch_ptr)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   // --------------------------------------------------------------------------
   // Closed copies
@@ -188,7 +256,11 @@ module hds_regs_checker
       gain_inactive
   ) && $stable(
       regs_in_gain_ptr
-  )) [* LATENCY]);
+  )) [* LATENCY])
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_branch_old_copy_kept :
   assert property (@(posedge clk) disable iff (!rst_n) $changed(
@@ -197,31 +269,55 @@ module hds_regs_checker
       branch_inactive
   ) && $stable(
       regs_in_branch_ptr
-  )) [* LATENCY]);
+  )) [* LATENCY])
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_gain_write_open :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bank_write.field == FieldGain |-> !bank_status.gain_closed);
+      bank_write.field == FieldGain |-> !bank_status.gain_closed)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_branch_write_open :
   assert property (@(posedge clk) disable iff (!rst_n)
       (bank_write.field inside {FieldA1, FieldA2, FieldOffset1, FieldOffset2})
-      |-> !bank_status.branch_closed && !cal_enable_q);
+      |-> !bank_status.branch_closed && !cal_enable_q)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_amplitude_write_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (bank_write.field inside {FieldA1, FieldA2}) |-> bank_write.value != '0);
+      (bank_write.field inside {FieldA1, FieldA2}) |-> bank_write.value != '0)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   if (CAL) begin : g_cal
     a_update_ready_open :
     assert property (@(posedge clk) disable iff (!rst_n)
         regs_cal_update_ready |-> cal_enable_q && !bank_status.branch_closed
-                                  && !bank_status.cal_pending);
+                                  && !bank_status.cal_pending)
+    else begin
+      hds_sva_pkg::failed();
+      $error;
+    end
 
     a_update_nonzero :
     assert property (@(posedge clk) disable iff (!rst_n)
         cal_regs_update_valid && regs_cal_update_ready
-        |-> cal_regs_update.a1 != '0 && cal_regs_update.a2 != '0);
+        |-> cal_regs_update.a1 != '0 && cal_regs_update.a2 != '0)
+    else begin
+      hds_sva_pkg::failed();
+      $error;
+    end
 
     a_update_lands :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -234,10 +330,18 @@ module hds_regs_checker
         cal_regs_update.offset1
     ) && branch_inactive.offset2 == $past(
         cal_regs_update.offset2
-    ) && bank_status.cal_pending && bank_status.preparing);
+    ) && bank_status.cal_pending && bank_status.preparing)
+    else begin
+      hds_sva_pkg::failed();
+      $error;
+    end
 
     a_cal_config_enable :
-    assert property (@(posedge clk) regs_cal_config.enable == cal_enable_q);
+    assert property (@(posedge clk) regs_cal_config.enable == cal_enable_q)
+    else begin
+      hds_sva_pkg::failed();
+      $error;
+    end
 
     a_cal_config_written :
     assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -248,27 +352,51 @@ module hds_regs_checker
     ) |-> $past(
         done && pwrite && !pslverr && reg_mapped &&
         (reg_sel inside {RegCalCfg, RegCalQmin, RegCalNom})
-    ));
+    ))
+    else begin
+      hds_sva_pkg::failed();
+      $error;
+    end
   end else begin : g_no_cal
     a_cal_config_build :
-    assert property (@(posedge clk) regs_cal_config == '0 && !regs_cal_update_ready);
+    assert property (@(posedge clk) regs_cal_config == '0 && !regs_cal_update_ready)
+    else begin
+      hds_sva_pkg::failed();
+      $error;
+    end
 
     a_cal_enable_zero :
-    assert property (@(posedge clk) !cal_enable_q);
+    assert property (@(posedge clk) !cal_enable_q)
+    else begin
+      hds_sva_pkg::failed();
+      $error;
+    end
   end
 
   a_prepare_open :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(bank_status.preparing && bank_status.branch_closed));
+      !(bank_status.preparing && bank_status.branch_closed))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_ready_status :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bank_status.branch_ready == (!bank_status.branch_closed && !bank_status.preparing));
+      bank_status.branch_ready == (!bank_status.branch_closed && !bank_status.preparing))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_amplitudes_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n)
       regs_path_branch_bank[0].a1 != '0 && regs_path_branch_bank[0].a2 != '0 &&
-      regs_path_branch_bank[1].a1 != '0 && regs_path_branch_bank[1].a2 != '0);
+      regs_path_branch_bank[1].a1 != '0 && regs_path_branch_bank[1].a2 != '0)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   // --------------------------------------------------------------------------
   // Swap events
@@ -286,7 +414,11 @@ module hds_regs_checker
       regs_in_gain_ptr
   ) |-> $past(
       frame_strobe && armed_seen && !bank_status.gain_closed, 2
-  ));
+  ))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_branch_swap_cause :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -298,7 +430,11 @@ module hds_regs_checker
        && bank_status.branch_ready && !enable_change)
       || (bank_status.cal_pending && cal_enable_q && !enable_change),
       2
-  ));
+  ))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   // Without calibration both banks swap together
   a_swap_together :
@@ -310,7 +446,11 @@ module hds_regs_checker
       regs_in_branch_ptr
   ) |-> $changed(
       regs_in_gain_ptr
-  ));
+  ))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   // The armed state falls only for a gain swap or a disarm
   a_armed_fall :
@@ -319,7 +459,11 @@ module hds_regs_checker
       disarm
   ) |=> $changed(
       regs_in_gain_ptr
-  ));
+  ))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   // An armed strobe with calibration on and the gain bank open always swaps
   a_armed_strobe_swaps :
@@ -327,14 +471,22 @@ module hds_regs_checker
       frame_strobe && bank_status.armed && !disarm && cal_enable_q && !enable_change
       && !bank_status.gain_closed |=> ##1 $changed(
       regs_in_gain_ptr
-  ));
+  ))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_swap_done_flag :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
   ) && $changed(
       regs_in_gain_ptr
-  ) |-> status_q.swap_done);
+  ) |-> status_q.swap_done)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_missed_no_swap :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -343,7 +495,11 @@ module hds_regs_checker
       status_q.missed
   ) |-> bank_status.armed ##1 !$changed(
       regs_in_gain_ptr
-  ));
+  ))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   // --------------------------------------------------------------------------
   // Block sum pairs
@@ -411,30 +567,54 @@ module hds_regs_checker
   a_sum_high_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       done && !pwrite && sum_address && sum_high && sum_held
-      |-> prdata == ApbDataWidth'(low_high_q));
+      |-> prdata == ApbDataWidth'(low_high_q))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_sum_high_live :
   assert property (@(posedge clk) disable iff (!rst_n)
       done && !pwrite && sum_address && sum_high && !sum_held
-      |-> prdata == ApbDataWidth'(sum_taken_high_q));
+      |-> prdata == ApbDataWidth'(sum_taken_high_q))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   if (!CAL) begin : g_no_cal_sums
     a_sum_zero :
     assert property (@(posedge clk) disable iff (!rst_n)
-        done && !pwrite && sum_address |-> prdata == '0);
+        done && !pwrite && sum_address |-> prdata == '0)
+    else begin
+      hds_sva_pkg::failed();
+      $error;
+    end
   end
 
   // --------------------------------------------------------------------------
   // Interrupt and outputs
   // --------------------------------------------------------------------------
   a_irq_rule :
-  assert property (@(posedge clk) irq == |(status_q & int_enable_q));
+  assert property (@(posedge clk) irq == |(status_q & int_enable_q))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_irq_reset :
-  assert property (@(posedge clk) !rst_n |-> !irq);
+  assert property (@(posedge clk) !rst_n |-> !irq)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   a_enable_output :
-  assert property (@(posedge clk) regs_in_enable == enable_q);
+  assert property (@(posedge clk) regs_in_enable == enable_q)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
 
   // --------------------------------------------------------------------------
   // Cover points
