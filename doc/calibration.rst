@@ -148,48 +148,237 @@ solver is busy, that is, while a solve is in progress or
 edge, is dropped. Its sums are still copied, ``cal_regs_event.overrun`` is
 high in the cycle after the end edge, and nothing else changes.
 
+Arithmetic
+~~~~~~~~~~
+
+The solver works on signed integers in 54-bit two's complement words with one
+multiplier, one adder, one divider and one vectoring CORDIC. In the formulas
+below ">>" is an arithmetic shift right, which rounds toward minus infinity,
+"<<" is a shift left, and every other operation is exact unless its rounding
+is stated. The operators behave as given in the table below.
+
+==============  ==================================================================
+Operator        Behaviour
+==============  ==================================================================
+multiply        Signed 24 x 24 bits to 48 bits. Every operand the solver
+                multiplies lies in [-2^23, 2^23), so every product is exact and
+                no product bit is dropped.
+add, subtract   54 bits, formed as three 18-bit limbs with a registered carry.
+                No operand or result leaves [-2^53, 2^53), so every sum and
+                difference is exact.
+divide          div(x, d, F) = sign(x) floor(abs(x) 2^F / d), truncated toward
+                zero (see Divider).
+CORDIC          Magnitude and angle of a 20-bit vector (see Magnitudes and
+                angles).
+==============  ==================================================================
+
+Groups of values are brought to a fixed width by a common shift. The span of
+a group is the smallest integer b, at least 0, for which every value of the
+group lies in [-2^b, 2^b). To normalize a group to w bits, each value v is
+shifted by s = b - w, to v >> s when s >= 0 and to v << -s when s < 0. The
+normalized values lie in [-2^w, 2^w), and the largest magnitude is at least
+2^(w-1) unless every value is zero. A right shift drops the low bits, rounding
+toward minus infinity, and a left shift is exact. The solver normalizes the
+groups in the table below.
+
+================  =============================================  =====  ===================
+Group             Values                                         w      Shift
+================  =============================================  =====  ===================
+Sums              the nine block sums, 48 bits                   23     c, never left
+Numerators        N1re, N1im, N2re, N2im                         18     sn
+Determinant       det                                            19     sd
+Fit               a                                              19     sa
+Feedback energy   EYY, the whole 48-bit sum                      19     se
+Magnitudes        the two CORDIC magnitudes                      16     sm
+================  =============================================  =====  ===================
+
 Normalization
 ~~~~~~~~~~~~~
 
 The nine sums are shifted right by one common count into 24-bit mantissas.
-With b the smallest integer, at least 0, for which every sum lies in
-[-2^b, 2^b), the count is c = max(0, b - 23), and each mantissa is the sum
-divided by 2^c and rounded toward minus infinity. The mantissas of R11, R22,
-R12, P1, P2 and Eyy are written r11, r22, r12, p1, p2 and e below. A common
-count leaves the solution unchanged.
+With b the span of the nine sums, the count is c = max(0, b - 23), and each
+mantissa is the sum >> c. Sums whose span is below 23 are not shifted. The mantissas of R11, R22, R12_RE, R12_IM, P1_RE, P1_IM, P2_RE, P2_IM
+and EYY are written r11, r22, r12re, r12im, p1re, p1im, p2re, p2im and e
+below. A common count leaves the solution unchanged. The mantissas r11, r22
+and e are never negative.
 
-Tests
+Energy and singularity
+~~~~~~~~~~~~~~~~~~~~~~
+
+The energy test refuses the block when r11 = 0, r22 = 0 or e = 0. The
+determinant
+
+::
+
+   det = r11 r22 - r12re^2 - r12im^2
+
+is exact, and the singularity test refuses the block when
+det - (r11 r22 >> 12) <= 0, that is, when 4096 det <= r11 r22. A block that
+passes has det > 0.
+
+Gains
 ~~~~~
 
-The tests below are made in order on the mantissas, and the first that fails
-refuses the block with its reason. The energy and singularity tests are exact.
+The numerators of G1 = (r22 p1 - r12 p2) / det and
+G2 = (r11 p2 - conj(r12) p1) / det are formed exactly:
+
+::
+
+   N1re = r22 p1re - r12re p2re + r12im p2im
+   N1im = r22 p1im - r12re p2im - r12im p2re
+   N2re = r11 p2re - r12re p1re - r12im p1im
+   N2im = r11 p2im - r12re p1im + r12im p1re
+
+The four numerators are normalized together to 18 bits with the shift sn,
+which gives n1re, n1im, n2re and n2im in [-2^18, 2^18). det is normalized to
+19 bits with the shift sd, which gives D in [2^18, 2^19). Each gain component
+is then one division with 17 fraction bits:
+
+::
+
+   g1re = div(n1re, D, 17)    g1im = div(n1im, D, 17)
+   g2re = div(n2re, D, 17)    g2im = div(n2im, D, 17)
+
+Each lies in [-2^17, 2^17], and Gk = (gkre + j gkim) 2^(sn - sd - 17) up to
+the truncations.
+
+Divider
+~~~~~~~
+
+The divider is a restoring divider that forms one quotient bit per cycle. It
+takes the magnitude of the dividend, shifts it left by F, divides it by the
+positive divisor to a quotient of the stated number of bits, truncating, and
+gives the quotient the sign of the dividend. Every use keeps
+abs(x) 2^F < d 2^bits, so the result is exactly div(x, d, F) and no quotient
+bit is lost. The uses are listed in the table below.
+
+==========  ===============  ==============  ===  =============  ===================
+Use         Dividend x       Divisor d       F    Quotient bits  Result
+==========  ===============  ==============  ===  =============  ===================
+Gains       n1re to n2im     D               17   18             [-2^17, 2^17]
+Quality     A_n              E_n             17   18             [2^16, 2^18)
+Targets     NOM M1, NOM M2   M1 + M2         9    25             [0, 2^25)
+==========  ===============  ==============  ===  =============  ===================
+
+Fit and quality
+~~~~~~~~~~~~~~~
+
+The fit quality is Q = Re(conj(G1) P1 + conj(G2) P2) / Eyy, which is
+1 - Eres / Eyy with the residual energy
+Eres = Eyy - Re(conj(G1) P1 + conj(G2) P2). The unit compares Eres against
+(1 - Qmin) Eyy by a multiplication, without a division, and reports Q
+through the divider. Q is formed with the whole sum Eyy rather than its
+mantissa, so a weak feedback signal keeps its precision. The fit is formed
+from the gain components and the mantissas:
+
+::
+
+   a = g1re p1re + g1im p1im + g2re p2re + g2im p2im
+
+A fit a <= 0 is not positive, and the block is refused for quality. The fit
+is normalized to 19 bits with the shift sa, which gives A_n, and the whole
+48-bit sum EYY, not its mantissa, is normalized to 19 bits with the shift se,
+which gives E_n in [2^18, 2^19). The quality exponent
+
+::
+
+   t = c - 1 + sn - sd + sa - se
+
+counts every shift, so that 2^16 Q = A_n 2^t / E_n, a signed integer. For a
+positive fit A_n lies in [2^18, 2^19) and A_n / E_n in (1/2, 2).
+
+The quality test compares two integers. X = Qmin E_n, with Qmin the 16-bit
+``min_quality``, is exact. Y is A_n << min(t, 17) when t > 0 and
+A_n >> min(-t, 63) when t <= 0. The block is refused for quality when
+Y - X < 0. The limits of 17 and 63 do not change the outcome, because
+A_n 2^17 is at least 2^35 and exceeds every X, and A_n >> 63 is 0 for a
+positive fit. For a positive fit the block is therefore refused when
+floor(A_n 2^t) < Qmin E_n.
+
+The reported quality is formed through the divider. With
+q = div(A_n, E_n, 17) = floor(A_n 2^17 / E_n), which lies in [2^16, 2^18) for
+a positive fit, and u = 17 - t, the value v is q >> min(u, 63) when u >= 0 and
+q << min(-u, 17) when u < 0. The ``quality`` field is 0xFFFF when v >= 2^16,
+v otherwise, and 0 for a fit that is not positive. Because q >= 2^16, every
+t >= 17 gives 0xFFFF, and for t < 17 the field is
+min(0xFFFF, floor(A_n 2^t / E_n)), so the shift limits never show. A block
+with a positive fit is refused for quality exactly when its ``quality`` is
+below ``min_quality``.
+
+Magnitudes and angles
+~~~~~~~~~~~~~~~~~~~~~
+
+A vectoring CORDIC gives the magnitude and angle of (x, y) = (gkre, gkim) for
+each gain, G1 first. x and y are signed 20-bit words and z is an angle of 20
+fraction bits of a turn, taken modulo 2^20. A vector with x < 0 is first
+turned by half a turn: x and y are negated and z starts at 2^19. Otherwise z
+starts at 0. Then 18 iterations, i = 0 to 17, each form the new x, y and z
+from the old values:
+
+::
+
+   y >= 0:   x' = x + (y >> i)    y' = y - (x >> i)    z' = z + T(i)
+   y <  0:   x' = x - (y >> i)    y' = y + (x >> i)    z' = z - T(i)
+
+T(i) = floor(2^20 atan(2^-i) / (2 pi) + 1/2), as listed in the table below. x
+and y never wrap, and the final x lies in [0, 2^19).
+
+=====  ========  =====  ========  =====  ========
+i      T(i)      i      T(i)      i      T(i)
+=====  ========  =====  ========  =====  ========
+0      131072    6      2607      12     41
+1      77376     7      1304      13     20
+2      40884     8      652       14     10
+3      20753     9      326       15     5
+4      10417     10     163       16     3
+5      5213      11     81        17     1
+=====  ========  =====  ========  =====  ========
+
+The magnitude is the final x, which carries the CORDIC gain of about 1.6468.
+The gain is not removed, because it is common to both magnitudes and only
+their ratio is used. The angle is the final z rounded to 16 bits, to nearest
+with ties up and modulo 2^16, W = ((z >> 4) + bit 3 of z) mod 2^16. A zero
+gain gives x = 0 and W = 0x4707, the rounded sum of the table.
+
+The two magnitudes are normalized together to 16 bits with the shift sm,
+which gives M1 and M2 in [0, 2^16), the larger of them in [2^15, 2^16), or
+both zero when both gains are zero. gain1_mag and gain2_mag report M1 and M2,
+and gain1_angle and gain2_angle report W1 and W2.
+
+Targets
+~~~~~~~
+
+An accepted block forms the two amplitude targets from the reported
+magnitudes and ``nominal`` (NOM) with the divider:
+
+::
+
+   U1 = div(NOM M1, M1 + M2, 9) = floor(NOM M1 2^9 / (M1 + M2))
+   U2 = div(NOM M2, M1 + M2, 9) = floor(NOM M2 2^9 / (M1 + M2))
+
+U1 and U2 are 25-bit integers, and they are limited into [256, 2^24 - 1] to
+form the targets T1 and T2 of the step (see Update). An accepted block has a
+positive fit, so M1 + M2 is at least 2^15.
+
+Refusals
+~~~~~~~~
+
+The tests are made in the order of the table below, and the first that fails
+refuses the block with its reason. A block that fails both the quality test
+on Y - X and the test of a positive fit is refused once, for quality.
 
 ============  ======================  ==========================================================
 Order         Reason                  Refused when
 ============  ======================  ==========================================================
 1             RefuseEnergy (3)        r11 = 0, r22 = 0 or e = 0
-2             RefuseSingular (2)      4096 det <= r11 r22, where det = r11 r22 - abs(r12)^2
-3             RefuseQuality (1)       quality < min_quality, or the fit is not positive
+2             RefuseSingular (2)      4096 det <= r11 r22
+3             RefuseQuality (1)       a <= 0, or floor(A_n 2^t) < Qmin E_n
 ============  ======================  ==========================================================
 
-A block that passes the first two tests is solved:
-
-::
-
-   G1 = (r22 p1 - r12 p2) / det
-   G2 = (r11 p2 - conj(r12) p1) / det
-   Q  = Re(conj(G1) P1 + conj(G2) P2) / Eyy
-
-Q is the fit quality, 1 - Eres / Eyy with the residual energy
-Eres = Eyy - Re(conj(G1) P1 + conj(G2) P2). G1 and G2 are the same whether
-they are formed from the mantissas or from the sums. Q is formed with the
-whole sum Eyy rather than its mantissa, so a weak feedback signal keeps its
-precision. The unit compares Eres against (1 - Qmin) Eyy by a multiplication,
-without a division, and reports Q through the divider. Both use the same
-operands, so a block is refused for quality exactly when its reported quality
-is below ``min_quality``, and whenever the fit
-Re(conj(G1) P1 + conj(G2) P2) is zero or negative. A block refused for
-quality still reports its quality, magnitudes and angles.
+A block refused for energy or singularity reports no quality, magnitude or
+angle, and those fields keep the values of the last block that reported them.
+A block refused for quality reports its quality, magnitudes and angles, all
+formed as above, and forms no targets.
 
 Accuracy
 ~~~~~~~~
@@ -217,8 +406,8 @@ are zero after reset and are not cleared by disabling calibration.
 ============  ============  =============================================================
 Field         Format        Content
 ============  ============  =============================================================
-quality       UQ0.16        floor(2^16 Q), limited to 0 to 0xFFFF, 0 for a fit that is
-                            not positive
+quality       UQ0.16        floor(2^16 Q), limited to 0xFFFF, 0 for a fit that is not
+                            positive (see Fit and quality)
 gain1_mag     unsigned 16   abs(G1) on a common scale with gain2_mag
 gain2_mag     unsigned 16   abs(G2) on a common scale, the larger of the two lies in
                             0x8000 to 0xFFFF
@@ -233,8 +422,8 @@ Only the ratio of the two magnitudes is significant. The magnitudes carry no
 common scale, because the feedback path's own gain is unknown and cancels in
 the update. A block whose fit is zero (G1 = G2 = 0, for example a feedback
 signal that correlates with neither branch) is refused for quality and
-reports both magnitudes as zero. Its angles have no meaning and carry
-whatever value the vectoring CORDIC leaves for a zero vector.
+reports quality 0 and both magnitudes as zero. Its angles have no meaning,
+and both are 0x4707, the angle the vectoring CORDIC leaves for a zero vector.
 
 Every solved block ends at one edge, the outcome edge, at which the fields of
 its outcome change and its event pulse is set. The pulse is high in the cycle
@@ -329,7 +518,11 @@ The update written to the branch shadow is the rounded state:
    offset2 = floor((O2' + 128) / 256) mod 2^16
 
 a1 and a2 are never zero, because the targets and the loaded values are at
-least one bank LSB.
+least one bank LSB. A state of 0xFFFF80 or more rounds to 0x10000, and the
+field is then limited to 0xFFFF. A target at its limit of 2^24 - 1 takes the
+state there, at once with k = 0 and within a few blocks with a larger k. The
+stronger branch reaches that limit when NOM Mk / (M1 + M2) is at least 2^15,
+for example with NOM = 0xFFFF and abs(G1) just above abs(G2).
 
 Handshake
 ~~~~~~~~~

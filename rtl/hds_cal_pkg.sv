@@ -59,7 +59,6 @@ package hds_cal_pkg;
   localparam int unsigned LimbWidth = 18;  // adder limb
   localparam int unsigned LimbCount = 3;
   localparam int unsigned MantissaWidth = 24;  // multiplier operands
-  localparam int unsigned ProductWidth = 2 * MantissaWidth;
   localparam int unsigned QuotientWidth = 26;
   localparam int unsigned DenominatorWidth = 19;  // divisor, below 2^19
   localparam int unsigned RemainderWidth = DenominatorWidth + 1;
@@ -104,7 +103,7 @@ package hds_cal_pkg;
   localparam int unsigned RegisterCount = 16;
   localparam int unsigned RegisterIndexWidth = 4;
   localparam int unsigned SourceWidth = 5;
-  localparam int unsigned OpStepWidth = 2;
+  localparam int unsigned OpStepWidth = 3;
 
   typedef logic [WordWidth-1:0] word_t;
   typedef logic signed [ShiftAmountWidth-1:0] amount_t;
@@ -117,26 +116,29 @@ package hds_cal_pkg;
   typedef logic [4:0] fraction_t;
 
   typedef enum logic [4:0] {
-    OpSpan,             // span |= magnitude bits of a, restarted by imm
-    OpScale,            // shift = span bits - imm, with the mode's exponent rule
-    OpSetShift,         // shift = imm, or imm - exponent
-    OpShift,            // dst = a >>> shift (a << -shift when negative)
-    OpMultiply,         // dst = a * b on 24-bit mantissas
-    OpAdd,              // dst = a + b over three limbs
-    OpSubtract,         // dst = a - b over three limbs
-    OpDivide,           // dst = a * 2^fraction / b with imm quotient bits
-    OpCordic,           // dst = |(a, a + 1)|, angle register imm
-    OpJumpNotPositive,  // pc = imm when a <= 0
-    OpMarkEmpty,        // energy test fails when a <= 0
-    OpJumpEmpty,        // pc = imm when a <= 0 or the energy test failed
-    OpJumpFail,         // pc = imm when the quality test failed
-    OpFailNotPositive,  // quality test fails when a <= 0
-    OpFailNegative,     // quality test fails when a < 0
-    OpQuality,          // quality = a limited to 16 bits
-    OpFitZero,          // quality = 0 when a <= 0
-    OpUpdate,           // next state from the targets in a and b
-    OpFinish,           // accepted, or refused for quality
-    OpRefuse            // refused with reason imm
+    OpSpan,              // span |= magnitude bits of a, restarted by imm
+    OpSpanSums,          // span = magnitude bits of the nine block sums
+    OpScale,             // shift = span bits - imm, with the mode's exponent rule
+    OpSetShift,          // shift = imm, or imm - exponent
+    OpShift,             // dst = a >>> shift (a << -shift when negative)
+    OpMultiply,          // dst = a * b on 24-bit mantissas
+    OpMultiplyAdd,       // dst = c + a * b
+    OpMultiplySubtract,  // dst = c - a * b
+    OpAdd,               // dst = a + b over three limbs
+    OpSubtract,          // dst = a - b over three limbs
+    OpDivide,            // dst = a * 2^fraction / b with imm quotient bits
+    OpCordic,            // dst = |(a, a + 1)|, angle register imm
+    OpJumpNotPositive,   // pc = imm when a <= 0
+    OpMarkEmpty,         // energy test fails when a <= 0
+    OpJumpEmpty,         // pc = imm when a <= 0 or the energy test failed
+    OpJumpFail,          // pc = imm when the quality test failed
+    OpFailNotPositive,   // quality test fails when a <= 0
+    OpFailNegative,      // quality test fails when a < 0
+    OpQuality,           // quality = a limited to 16 bits
+    OpFitZero,           // quality = 0 when a <= 0
+    OpUpdate,            // next state from the targets in a and b
+    OpFinish,            // accepted, or refused for quality
+    OpRefuse             // refused with reason imm
   } op_e;
 
   typedef enum logic [2:0] {
@@ -150,6 +152,7 @@ package hds_cal_pkg;
   typedef struct packed {
     op_e        op;
     register_t  dst;
+    register_t  c;
     source_t    a;
     source_t    b;
     immediate_t imm;
@@ -181,9 +184,18 @@ package hds_cal_pkg;
   localparam source_t SourceNominal = 5'd26;
 
   // Program labels
-  localparam immediate_t PcFinish = 8'd105;
-  localparam immediate_t PcRefuseEnergy = 8'd106;
-  localparam immediate_t PcRefuseSingular = 8'd107;
+  localparam immediate_t PcFinish = 8'd84;
+  localparam immediate_t PcRefuseEnergy = 8'd85;
+  localparam immediate_t PcRefuseSingular = 8'd86;
+
+  // Outcome edges after the edge that starts the solve. The sequence is
+  // shorter on every path, and an outcome waits for its edge, so the timing
+  // does not depend on the sequence.
+  localparam int unsigned ScheduleWidth = 9;
+  localparam int unsigned EnergyOutcome = 46;
+  localparam int unsigned SingularOutcome = 73;
+  localparam int unsigned QualityOutcome = 383;
+  localparam int unsigned AcceptedOutcome = 470;
   localparam immediate_t RefuseEnergyCode = immediate_t'(RefuseEnergy);
   localparam immediate_t RefuseSingularCode = immediate_t'(RefuseSingular);
 
@@ -201,6 +213,7 @@ package hds_cal_pkg;
     micro_op_t micro_op;
     micro_op.op       = op;
     micro_op.dst      = dst;
+    micro_op.c        = dst;
     micro_op.a        = a;
     micro_op.b        = b;
     micro_op.imm      = imm;
@@ -230,6 +243,23 @@ package hds_cal_pkg;
     return op_word(op, dst, a, b, '0, '0, ModeNone);
   endfunction
 
+  // dst = c + a * b and dst = c - a * b on registers
+  function automatic micro_op_t multiply_add(input register_t dst, input register_t c,
+                                             input register_t a, input register_t b);
+    micro_op_t micro_op;
+    micro_op   = binary(OpMultiplyAdd, dst, reg_source(a), reg_source(b));
+    micro_op.c = c;
+    return micro_op;
+  endfunction
+
+  function automatic micro_op_t multiply_subtract(input register_t dst, input register_t c,
+                                                  input register_t a, input register_t b);
+    micro_op_t micro_op;
+    micro_op   = binary(OpMultiplySubtract, dst, reg_source(a), reg_source(b));
+    micro_op.c = c;
+    return micro_op;
+  endfunction
+
   function automatic micro_op_t divide(input register_t dst, input register_t a, input register_t b,
                                        input immediate_t bits, input fraction_t fraction);
     return op_word(OpDivide, dst, reg_source(a), reg_source(b), bits, fraction, ModeNone);
@@ -248,143 +278,121 @@ package hds_cal_pkg;
     micro_op_t micro_op;
     case (pc)
       // Nine sums into 24-bit mantissas by one common shift
-      7'd0:  micro_op = span(sum_source(4'd0), 1'b1);
-      7'd1:  micro_op = span(sum_source(4'd1), 1'b0);
-      7'd2:  micro_op = span(sum_source(4'd2), 1'b0);
-      7'd3:  micro_op = span(sum_source(4'd3), 1'b0);
-      7'd4:  micro_op = span(sum_source(4'd4), 1'b0);
-      7'd5:  micro_op = span(sum_source(4'd5), 1'b0);
-      7'd6:  micro_op = span(sum_source(4'd6), 1'b0);
-      7'd7:  micro_op = span(sum_source(4'd7), 1'b0);
-      7'd8:  micro_op = span(sum_source(4'd8), 1'b0);
-      7'd9:  micro_op = scale(immediate_t'(MantissaWidth - 1), ModeClampExponentAdd);
-      7'd10: micro_op = shift(R11, sum_source(4'd0));
-      7'd11: micro_op = shift(R22, sum_source(4'd1));
-      7'd12: micro_op = shift(R12Re, sum_source(4'd2));
-      7'd13: micro_op = shift(R12Im, sum_source(4'd3));
-      7'd14: micro_op = shift(P1Re, sum_source(4'd4));
-      7'd15: micro_op = shift(P1Im, sum_source(4'd5));
-      7'd16: micro_op = shift(P2Re, sum_source(4'd6));
-      7'd17: micro_op = shift(P2Im, sum_source(4'd7));
-      7'd18: micro_op = shift(Eyy, sum_source(4'd8));
+      7'd0:  micro_op = control(OpSpanSums, '0, '0);
+      7'd1:  micro_op = scale(immediate_t'(MantissaWidth - 1), ModeClampExponentAdd);
+      7'd2:  micro_op = shift(R11, sum_source(4'd0));
+      7'd3:  micro_op = shift(R22, sum_source(4'd1));
+      7'd4:  micro_op = shift(R12Re, sum_source(4'd2));
+      7'd5:  micro_op = shift(R12Im, sum_source(4'd3));
+      7'd6:  micro_op = shift(P1Re, sum_source(4'd4));
+      7'd7:  micro_op = shift(P1Im, sum_source(4'd5));
+      7'd8:  micro_op = shift(P2Re, sum_source(4'd6));
+      7'd9:  micro_op = shift(P2Im, sum_source(4'd7));
+      7'd10: micro_op = shift(Eyy, sum_source(4'd8));
 
       // Energies. All three are tested before the one exit, so an energy
       // refusal leaves at the same edge whichever sum is zero.
-      7'd19: micro_op = control(OpMarkEmpty, reg_source(R11), '0);
-      7'd20: micro_op = control(OpMarkEmpty, reg_source(R22), '0);
-      7'd21: micro_op = control(OpJumpEmpty, reg_source(Eyy), PcRefuseEnergy);
+      7'd11: micro_op = control(OpMarkEmpty, reg_source(R11), '0);
+      7'd12: micro_op = control(OpMarkEmpty, reg_source(R22), '0);
+      7'd13: micro_op = control(OpJumpEmpty, reg_source(Eyy), PcRefuseEnergy);
 
       // det = r11 r22 - |r12|^2 in T1, refused unless det > floor(r11 r22 / 4096)
-      7'd22: micro_op = binary(OpMultiply, T0, reg_source(R11), reg_source(R22));
-      7'd23: micro_op = binary(OpMultiply, T1, reg_source(R12Re), reg_source(R12Re));
-      7'd24: micro_op = binary(OpSubtract, T1, reg_source(T0), reg_source(T1));
-      7'd25: micro_op = binary(OpMultiply, T2, reg_source(R12Im), reg_source(R12Im));
-      7'd26: micro_op = binary(OpSubtract, T1, reg_source(T1), reg_source(T2));
-      7'd27: micro_op = set_shift(8'd12, ModeNone);
-      7'd28: micro_op = shift(T2, reg_source(T0));
-      7'd29: micro_op = binary(OpSubtract, T2, reg_source(T1), reg_source(T2));
-      7'd30: micro_op = control(OpJumpNotPositive, reg_source(T2), PcRefuseSingular);
+      7'd14: micro_op = binary(OpMultiply, T0, reg_source(R11), reg_source(R22));
+      7'd15: micro_op = multiply_subtract(T1, T0, R12Re, R12Re);
+      7'd16: micro_op = multiply_subtract(T1, T1, R12Im, R12Im);
+      7'd17: micro_op = set_shift(8'd12, ModeNone);
+      7'd18: micro_op = shift(T2, reg_source(T0));
+      7'd19: micro_op = binary(OpSubtract, T2, reg_source(T1), reg_source(T2));
+      7'd20: micro_op = control(OpJumpNotPositive, reg_source(T2), PcRefuseSingular);
 
       // N1 = r22 p1 - r12 p2
-      7'd31: micro_op = binary(OpMultiply, G1Re, reg_source(R22), reg_source(P1Re));
-      7'd32: micro_op = binary(OpMultiply, T0, reg_source(R12Re), reg_source(P2Re));
-      7'd33: micro_op = binary(OpSubtract, G1Re, reg_source(G1Re), reg_source(T0));
-      7'd34: micro_op = binary(OpMultiply, T0, reg_source(R12Im), reg_source(P2Im));
-      7'd35: micro_op = binary(OpAdd, G1Re, reg_source(G1Re), reg_source(T0));
-      7'd36: micro_op = binary(OpMultiply, G1Im, reg_source(R22), reg_source(P1Im));
-      7'd37: micro_op = binary(OpMultiply, T0, reg_source(R12Re), reg_source(P2Im));
-      7'd38: micro_op = binary(OpSubtract, G1Im, reg_source(G1Im), reg_source(T0));
-      7'd39: micro_op = binary(OpMultiply, T0, reg_source(R12Im), reg_source(P2Re));
-      7'd40: micro_op = binary(OpSubtract, G1Im, reg_source(G1Im), reg_source(T0));
+      7'd21: micro_op = binary(OpMultiply, G1Re, reg_source(R22), reg_source(P1Re));
+      7'd22: micro_op = multiply_subtract(G1Re, G1Re, R12Re, P2Re);
+      7'd23: micro_op = multiply_add(G1Re, G1Re, R12Im, P2Im);
+      7'd24: micro_op = binary(OpMultiply, G1Im, reg_source(R22), reg_source(P1Im));
+      7'd25: micro_op = multiply_subtract(G1Im, G1Im, R12Re, P2Im);
+      7'd26: micro_op = multiply_subtract(G1Im, G1Im, R12Im, P2Re);
 
       // N2 = r11 p2 - conj(r12) p1
-      7'd41: micro_op = binary(OpMultiply, G2Re, reg_source(R11), reg_source(P2Re));
-      7'd42: micro_op = binary(OpMultiply, T0, reg_source(R12Re), reg_source(P1Re));
-      7'd43: micro_op = binary(OpSubtract, G2Re, reg_source(G2Re), reg_source(T0));
-      7'd44: micro_op = binary(OpMultiply, T0, reg_source(R12Im), reg_source(P1Im));
-      7'd45: micro_op = binary(OpSubtract, G2Re, reg_source(G2Re), reg_source(T0));
-      7'd46: micro_op = binary(OpMultiply, G2Im, reg_source(R11), reg_source(P2Im));
-      7'd47: micro_op = binary(OpMultiply, T0, reg_source(R12Re), reg_source(P1Im));
-      7'd48: micro_op = binary(OpSubtract, G2Im, reg_source(G2Im), reg_source(T0));
-      7'd49: micro_op = binary(OpMultiply, T0, reg_source(R12Im), reg_source(P1Re));
-      7'd50: micro_op = binary(OpAdd, G2Im, reg_source(G2Im), reg_source(T0));
+      7'd27: micro_op = binary(OpMultiply, G2Re, reg_source(R11), reg_source(P2Re));
+      7'd28: micro_op = multiply_subtract(G2Re, G2Re, R12Re, P1Re);
+      7'd29: micro_op = multiply_subtract(G2Re, G2Re, R12Im, P1Im);
+      7'd30: micro_op = binary(OpMultiply, G2Im, reg_source(R11), reg_source(P2Im));
+      7'd31: micro_op = multiply_subtract(G2Im, G2Im, R12Re, P1Im);
+      7'd32: micro_op = multiply_add(G2Im, G2Im, R12Im, P1Re);
 
       // Numerators into [-2^18, 2^18), det into [2^18, 2^19)
-      7'd51: micro_op = span(reg_source(G1Re), 1'b1);
-      7'd52: micro_op = span(reg_source(G1Im), 1'b0);
-      7'd53: micro_op = span(reg_source(G2Re), 1'b0);
-      7'd54: micro_op = span(reg_source(G2Im), 1'b0);
-      7'd55: micro_op = scale(8'd18, ModeExponentAdd);
-      7'd56: micro_op = shift(G1Re, reg_source(G1Re));
-      7'd57: micro_op = shift(G1Im, reg_source(G1Im));
-      7'd58: micro_op = shift(G2Re, reg_source(G2Re));
-      7'd59: micro_op = shift(G2Im, reg_source(G2Im));
-      7'd60: micro_op = span(reg_source(T1), 1'b1);
-      7'd61: micro_op = scale(8'd19, ModeExponentSubtract);
-      7'd62: micro_op = shift(T1, reg_source(T1));
+      7'd33: micro_op = span(reg_source(G1Re), 1'b1);
+      7'd34: micro_op = span(reg_source(G1Im), 1'b0);
+      7'd35: micro_op = span(reg_source(G2Re), 1'b0);
+      7'd36: micro_op = span(reg_source(G2Im), 1'b0);
+      7'd37: micro_op = scale(8'd18, ModeExponentAdd);
+      7'd38: micro_op = shift(G1Re, reg_source(G1Re));
+      7'd39: micro_op = shift(G1Im, reg_source(G1Im));
+      7'd40: micro_op = shift(G2Re, reg_source(G2Re));
+      7'd41: micro_op = shift(G2Im, reg_source(G2Im));
+      7'd42: micro_op = span(reg_source(T1), 1'b1);
+      7'd43: micro_op = scale(8'd19, ModeExponentSubtract);
+      7'd44: micro_op = shift(T1, reg_source(T1));
 
       // G = N / det with 17 fraction bits
-      7'd63: micro_op = divide(G1Re, G1Re, T1, 8'd18, 5'd17);
-      7'd64: micro_op = divide(G1Im, G1Im, T1, 8'd18, 5'd17);
-      7'd65: micro_op = divide(G2Re, G2Re, T1, 8'd18, 5'd17);
-      7'd66: micro_op = divide(G2Im, G2Im, T1, 8'd18, 5'd17);
+      7'd45: micro_op = divide(G1Re, G1Re, T1, 8'd18, 5'd17);
+      7'd46: micro_op = divide(G1Im, G1Im, T1, 8'd18, 5'd17);
+      7'd47: micro_op = divide(G2Re, G2Re, T1, 8'd18, 5'd17);
+      7'd48: micro_op = divide(G2Im, G2Im, T1, 8'd18, 5'd17);
 
       // Fit A = Re(conj(G1) p1 + conj(G2) p2)
-      7'd67: micro_op = binary(OpMultiply, T0, reg_source(G1Re), reg_source(P1Re));
-      7'd68: micro_op = binary(OpMultiply, T2, reg_source(G1Im), reg_source(P1Im));
-      7'd69: micro_op = binary(OpAdd, T0, reg_source(T0), reg_source(T2));
-      7'd70: micro_op = binary(OpMultiply, T2, reg_source(G2Re), reg_source(P2Re));
-      7'd71: micro_op = binary(OpAdd, T0, reg_source(T0), reg_source(T2));
-      7'd72: micro_op = binary(OpMultiply, T2, reg_source(G2Im), reg_source(P2Im));
-      7'd73: micro_op = binary(OpAdd, T0, reg_source(T0), reg_source(T2));
+      7'd49: micro_op = binary(OpMultiply, T0, reg_source(G1Re), reg_source(P1Re));
+      7'd50: micro_op = multiply_add(T0, T0, G1Im, P1Im);
+      7'd51: micro_op = multiply_add(T0, T0, G2Re, P2Re);
+      7'd52: micro_op = multiply_add(T0, T0, G2Im, P2Im);
 
       // A fit that is not positive is refused for quality here and reported
-      // with quality zero at 90. It runs the whole quality sequence, so every
-      // quality refusal leaves at the same edge.
-      7'd74: micro_op = control(OpFailNotPositive, reg_source(T0), '0);
+      // with quality zero at 69. It runs the whole quality sequence.
+      7'd53: micro_op = control(OpFailNotPositive, reg_source(T0), '0);
 
       // Quality: A and Eyy into [2^18, 2^19), Eyy from the whole sum. The
       // exponent then holds t with 2^16 Q = A 2^t / Eyy, and the block is
       // refused when floor(A 2^t) < Qmin Eyy.
-      7'd75: micro_op = span(reg_source(T0), 1'b1);
-      7'd76: micro_op = scale(8'd19, ModeExponentAdd);
-      7'd77: micro_op = shift(T0, reg_source(T0));
-      7'd78: micro_op = span(sum_source(4'd8), 1'b1);
-      7'd79: micro_op = scale(8'd19, ModeExponentSubtract);
-      7'd80: micro_op = shift(T1, sum_source(4'd8));
-      7'd81: micro_op = binary(OpMultiply, T2, SourceMinQuality, reg_source(T1));
-      7'd82: micro_op = set_shift(8'd0, ModeFromExponent);
-      7'd83: micro_op = shift(R11, reg_source(T0));
-      7'd84: micro_op = binary(OpSubtract, R11, reg_source(R11), reg_source(T2));
-      7'd85: micro_op = control(OpFailNegative, reg_source(R11), '0);
+      7'd54: micro_op = span(reg_source(T0), 1'b1);
+      7'd55: micro_op = scale(8'd19, ModeExponentAdd);
+      7'd56: micro_op = shift(T0, reg_source(T0));
+      7'd57: micro_op = span(sum_source(4'd8), 1'b1);
+      7'd58: micro_op = scale(8'd19, ModeExponentSubtract);
+      7'd59: micro_op = shift(T1, sum_source(4'd8));
+      7'd60: micro_op = binary(OpMultiply, T2, SourceMinQuality, reg_source(T1));
+      7'd61: micro_op = set_shift(8'd0, ModeFromExponent);
+      7'd62: micro_op = shift(R11, reg_source(T0));
+      7'd63: micro_op = binary(OpSubtract, R11, reg_source(R11), reg_source(T2));
+      7'd64: micro_op = control(OpFailNegative, reg_source(R11), '0);
 
       // Reported quality floor(A 2^t / e) from floor(A 2^17 / e)
-      7'd86: micro_op = divide(T2, T0, T1, 8'd18, 5'd17);
-      7'd87: micro_op = set_shift(8'd17, ModeFromExponent);
-      7'd88: micro_op = shift(T2, reg_source(T2));
-      7'd89: micro_op = control(OpQuality, reg_source(T2), '0);
-      7'd90: micro_op = control(OpFitZero, reg_source(T0), '0);
+      7'd65: micro_op = divide(T2, T0, T1, 8'd18, 5'd17);
+      7'd66: micro_op = set_shift(8'd17, ModeFromExponent);
+      7'd67: micro_op = shift(T2, reg_source(T2));
+      7'd68: micro_op = control(OpQuality, reg_source(T2), '0);
+      7'd69: micro_op = control(OpFitZero, reg_source(T0), '0);
 
       // Magnitudes and angles, magnitudes to a common 16-bit scale
-      7'd91: micro_op = op_word(OpCordic, R11, reg_source(G1Re), '0, 8'd0, '0, ModeNone);
-      7'd92: micro_op = op_word(OpCordic, R22, reg_source(G2Re), '0, 8'd1, '0, ModeNone);
-      7'd93: micro_op = span(reg_source(R11), 1'b1);
-      7'd94: micro_op = span(reg_source(R22), 1'b0);
-      7'd95: micro_op = scale(8'd16, ModeNone);
-      7'd96: micro_op = shift(R11, reg_source(R11));
-      7'd97: micro_op = shift(R22, reg_source(R22));
-      7'd98: micro_op = control(OpJumpFail, '0, PcFinish);
+      7'd70: micro_op = op_word(OpCordic, R11, reg_source(G1Re), '0, 8'd0, '0, ModeNone);
+      7'd71: micro_op = op_word(OpCordic, R22, reg_source(G2Re), '0, 8'd1, '0, ModeNone);
+      7'd72: micro_op = span(reg_source(R11), 1'b1);
+      7'd73: micro_op = span(reg_source(R22), 1'b0);
+      7'd74: micro_op = scale(8'd16, ModeNone);
+      7'd75: micro_op = shift(R11, reg_source(R11));
+      7'd76: micro_op = shift(R22, reg_source(R22));
+      7'd77: micro_op = control(OpJumpFail, '0, PcFinish);
 
       // Targets NOM Mk 2^9 / (M1 + M2)
-      7'd99:   micro_op = binary(OpMultiply, T0, SourceNominal, reg_source(R11));
-      7'd100:  micro_op = binary(OpAdd, T2, reg_source(R11), reg_source(R22));
-      7'd101:  micro_op = divide(R12Re, T0, T2, 8'd25, 5'd9);
-      7'd102:  micro_op = binary(OpMultiply, T0, SourceNominal, reg_source(R22));
-      7'd103:  micro_op = divide(R12Im, T0, T2, 8'd25, 5'd9);
-      7'd104:  micro_op = binary(OpUpdate, R11, reg_source(R12Re), reg_source(R12Im));
-      7'd105:  micro_op = control(OpFinish, '0, '0);
-      7'd106:  micro_op = control(OpRefuse, '0, RefuseEnergyCode);
-      7'd107:  micro_op = control(OpRefuse, '0, RefuseSingularCode);
+      7'd78:   micro_op = binary(OpMultiply, T0, SourceNominal, reg_source(R11));
+      7'd79:   micro_op = binary(OpAdd, T2, reg_source(R11), reg_source(R22));
+      7'd80:   micro_op = divide(R12Re, T0, T2, 8'd25, 5'd9);
+      7'd81:   micro_op = binary(OpMultiply, T0, SourceNominal, reg_source(R22));
+      7'd82:   micro_op = divide(R12Im, T0, T2, 8'd25, 5'd9);
+      7'd83:   micro_op = binary(OpUpdate, R11, reg_source(R12Re), reg_source(R12Im));
+      7'd84:   micro_op = control(OpFinish, '0, '0);
+      7'd85:   micro_op = control(OpRefuse, '0, RefuseEnergyCode);
+      7'd86:   micro_op = control(OpRefuse, '0, RefuseSingularCode);
       default: micro_op = control(OpRefuse, '0, RefuseSingularCode);
     endcase
     return micro_op;

@@ -28,17 +28,20 @@ module hds_cal_solver
   // ==========================================================================
   // Sequencer
   // ==========================================================================
-  // Fields of the micro-operation that run after the fetch
+  // Fields of the micro-operation that run after the fetch, with the
+  // adder's controls decoded ahead
   typedef struct packed {
     op_e        op;
     register_t  dst;
     immediate_t imm;
     fraction_t  fraction;
     mode_e      mode;
+    logic       subtract;     // inverts operand b
+    logic       carry_first;  // carry into the first limb
   } executed_t;
 
   // Every micro-operation takes a fetch cycle, which reads the program word
-  // and both operands into registers, and then runs from those registers.
+  // and its operands into registers, and then runs from those registers.
   typedef enum logic [1:0] {
     SolverIdle,
     SolverFetch,
@@ -59,12 +62,13 @@ module hds_cal_solver
   logic                            fetching;
   logic                            running;
   logic                            ending;
+  logic                            on_schedule;
 
   assign idle     = (state_q == SolverIdle);
   assign fetching = (state_q == SolverFetch);
   assign running  = (state_q == SolverExecute);
   assign fetched  = program_word(pc_q);
-  assign ending   = running && (word.op == OpFinish || word.op == OpRefuse);
+  assign ending   = running && (word.op == OpFinish || word.op == OpRefuse) && on_schedule;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -107,6 +111,34 @@ module hds_cal_solver
 
   assign solver_cal_busy = !idle;
 
+  // Outcome schedule, counted like the edges after the start edge
+  logic [ScheduleWidth-1:0] elapsed_q;
+  logic [ScheduleWidth-1:0] outcome_edges;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      elapsed_q <= '0;
+    end else if (cal_solver_start && idle) begin
+      elapsed_q <= ScheduleWidth'(1);
+    end else if (!idle && elapsed_q != '1) begin
+      elapsed_q <= elapsed_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (word.op == OpRefuse && word.imm[1:0] == RefuseEnergy) begin
+      outcome_edges = ScheduleWidth'(EnergyOutcome);
+    end else if (word.op == OpRefuse) begin
+      outcome_edges = ScheduleWidth'(SingularOutcome);
+    end else if (fail_q) begin
+      outcome_edges = ScheduleWidth'(QualityOutcome);
+    end else begin
+      outcome_edges = ScheduleWidth'(AcceptedOutcome);
+    end
+  end
+
+  assign on_schedule = (elapsed_q >= outcome_edges);
+
   // ==========================================================================
   // Operands
   // ==========================================================================
@@ -116,7 +148,11 @@ module hds_cal_solver
   word_t                   sources        [  SourceSlots];
   word_t                   operand_a;
   word_t                   operand_b;
+  word_t                   operand_c;
   logic  [VectorWidth-1:0] operand_a_next;
+  logic                    multiplying;
+  word_t                   mac_sum;
+  word_t                   mac_carry;
 
   // Every source in one table, so an operand is a single read by index
   always_comb begin
@@ -146,11 +182,17 @@ module hds_cal_solver
           dst: fetched.dst,
           imm: fetched.imm,
           fraction: fetched.fraction,
-          mode: fetched.mode
+          mode: fetched.mode,
+          subtract: fetched.op == OpSubtract,
+          carry_first: fetched.op == OpSubtract || fetched.op == OpMultiplySubtract
       };
       operand_a <= sources[fetched.a];
       operand_b <= sources[fetched.b];
+      operand_c <= registers_q[fetched.c];
       operand_a_next <= registers_q[fetched.a[RegisterIndexWidth-1:0]+1'b1][VectorWidth-1:0];
+    end else if (running && multiplying && step_q == OpStepWidth'(1'b1)) begin
+      operand_a <= mac_sum;
+      operand_b <= mac_carry;
     end
   end
 
@@ -192,18 +234,31 @@ module hds_cal_solver
   assign exponent_relative = $unsigned(exponent_t'(word.imm) - exponent_q);
   assign exponent_inverse = magnitude_t'(exponent_q - exponent_t'(word.imm));
 
-  // Left shifts from the exponent stop at 32, which keeps every quality
-  // comparison exact because the operands lie below 2^19, and right shifts
-  // stop at 63. Both limits are read from the bits of the difference rather
-  // than by a compare behind the subtract.
-  assign exponent_below = exponent_relative[ExponentWidth-1] &&
-      !(&exponent_relative[ExponentWidth-2:5]);
+  // Left shifts from the exponent stop at 17 and right shifts at 63, and
+  // neither limit changes a result. A fit of at least 2^18 shifted left by 17
+  // exceeds every product of Qmin and Eyy, and a quality quotient of at least
+  // 2^16 shifted left saturates whatever the shift.
+  localparam int unsigned LeftLimit = 17;
+
+  assign exponent_below = $signed(exponent_relative) < -exponent_t'(LeftLimit);
   assign exponent_above = !exponent_relative[ExponentWidth-1] &&
       (|exponent_relative[ExponentWidth-2:6]);
+
+  word_t sums_span;
+
+  always_comb begin
+    sums_span = '0;
+    for (int unsigned index = 0; index < SumCount; index++) begin
+      sums_span |= sources[32'(SourceSum)+index] ^
+          {WordWidth{sources[32'(SourceSum)+index][WordWidth-1]}};
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (running && word.op == OpSpan) begin
       span_q <= (word.imm[0] ? '0 : span_q) | (operand_a ^ {WordWidth{operand_a[WordWidth-1]}});
+    end else if (running && word.op == OpSpanSums) begin
+      span_q <= sums_span;
     end
   end
 
@@ -222,7 +277,7 @@ module hds_cal_solver
         shift_amount_q <= magnitude_t'(word.imm);
       end else if (exponent_below) begin
         shift_left_q   <= 1'b1;
-        shift_amount_q <= magnitude_t'(32);
+        shift_amount_q <= magnitude_t'(LeftLimit);
       end else if (exponent_above) begin
         shift_left_q   <= 1'b0;
         shift_amount_q <= magnitude_t'(63);
@@ -264,59 +319,134 @@ module hds_cal_solver
   );
 
   // ==========================================================================
-  // Multiplier, partial products then the final add
+  // Multiplier: four 12 x 12 partial products, then a carry-save sum with the
+  // accumulator, then the limb adder
   // ==========================================================================
-  localparam int unsigned MultiplierLow = MantissaWidth / 2;
-  localparam int unsigned PartialLowWidth = MantissaWidth + MultiplierLow + 1;
-  localparam int unsigned PartialHighWidth = MantissaWidth + MultiplierLow;
+  localparam int unsigned HalfWidth = MantissaWidth / 2;
+  localparam int unsigned PartialWidth = 2 * HalfWidth;
+  localparam int unsigned PartialCount = 4;
 
-  logic signed [              MantissaWidth-1:0] multiplicand;
-  logic signed [              MantissaWidth-1:0] multiplier;
-  logic signed [  MantissaWidth+MultiplierLow:0] partial_low_q;
-  logic signed [MantissaWidth+MultiplierLow-1:0] partial_high_q;
-  logic signed [               ProductWidth-1:0] product;
+  logic                           negate_product;
+  logic        [   HalfWidth-1:0] multiplicand_low;
+  logic signed [   HalfWidth-1:0] multiplicand_high;
+  logic        [   HalfWidth-1:0] multiplier_low;
+  logic signed [   HalfWidth-1:0] multiplier_high;
+  logic signed [     HalfWidth:0] multiplicand_low_signed;
+  logic signed [     HalfWidth:0] multiplier_low_signed;
+  logic signed [     HalfWidth:0] multiplicand_high_signed;
+  logic signed [     HalfWidth:0] multiplier_high_signed;
+  logic        [PartialWidth-1:0] partial_low_low_q;
+  logic signed [PartialWidth-1:0] partial_low_high_q;
+  logic signed [PartialWidth-1:0] partial_high_low_q;
+  logic signed [PartialWidth-1:0] partial_high_high_q;
+  word_t                          terms                    [PartialCount];
+  word_t                          accumulator;
+  word_t                          first_sum;
+  word_t                          first_carry;
+  word_t                          second_sum;
+  word_t                          second_carry;
+  word_t                          product_sum;
+  word_t                          product_carry;
 
-  assign multiplicand = $signed(operand_a[MantissaWidth-1:0]);
-  assign multiplier   = $signed(operand_b[MantissaWidth-1:0]);
+  assign multiplying = (word.op == OpMultiply || word.op == OpMultiplyAdd ||
+      word.op == OpMultiplySubtract);
+  assign negate_product = (word.op == OpMultiplySubtract);
 
+  assign multiplicand_low = operand_a[HalfWidth-1:0];
+  assign multiplicand_high = $signed(operand_a[MantissaWidth-1:HalfWidth]);
+  assign multiplier_low = operand_b[HalfWidth-1:0];
+  assign multiplier_high = $signed(operand_b[MantissaWidth-1:HalfWidth]);
+  assign multiplicand_low_signed = $signed({1'b0, multiplicand_low});
+  assign multiplier_low_signed = $signed({1'b0, multiplier_low});
+  assign multiplicand_high_signed = $signed({multiplicand_high[HalfWidth-1], multiplicand_high});
+  assign multiplier_high_signed = $signed({multiplier_high[HalfWidth-1], multiplier_high});
+
+  // Every partial product fits its 24 bits
   always_ff @(posedge clk) begin
-    if (running && word.op == OpMultiply && step_q == '0) begin
-      partial_low_q <= PartialLowWidth'(multiplicand) * PartialLowWidth'($signed(
-          {1'b0, multiplier[MultiplierLow-1:0]}
-      ));
-      partial_high_q <= PartialHighWidth'(multiplicand) * PartialHighWidth'($signed(
-          multiplier[MantissaWidth-1:MultiplierLow]
-      ));
+    if (running && multiplying && step_q == '0) begin
+      partial_low_low_q   <= multiplicand_low * multiplier_low;
+      partial_low_high_q  <= PartialWidth'(multiplicand_low_signed * multiplier_high_signed);
+      partial_high_low_q  <= PartialWidth'(multiplicand_high_signed * multiplier_low_signed);
+      partial_high_high_q <= multiplicand_high * multiplier_high;
     end
   end
 
-  assign product = (ProductWidth'(partial_high_q) <<< MultiplierLow) + ProductWidth'(partial_low_q);
+  // Partial products at their weights
+  assign terms[0] = word_t'(partial_low_low_q);
+  assign terms[1] = {
+    {(WordWidth - PartialWidth - HalfWidth) {partial_low_high_q[PartialWidth-1]}},
+    partial_low_high_q,
+    HalfWidth'(0)
+  };
+  assign terms[2] = {
+    {(WordWidth - PartialWidth - HalfWidth) {partial_high_low_q[PartialWidth-1]}},
+    partial_high_low_q,
+    HalfWidth'(0)
+  };
+  assign terms[3] = {
+    {(WordWidth - 2 * PartialWidth) {partial_high_high_q[PartialWidth-1]}},
+    partial_high_high_q,
+    PartialWidth'(0)
+  };
+
+  // Two carry-save levels give the product as sum plus carry, and a third
+  // adds the accumulator. The result replaces the operands, which the limb
+  // adder then adds as for an add. A subtract adds both product words
+  // inverted, and the two missing ones enter as the free low bit of the last
+  // carry and as the carry into the first limb.
+  assign accumulator = (word.op == OpMultiply) ? '0 : operand_c;
+  assign first_sum = terms[0] ^ terms[1] ^ terms[2];
+  assign first_carry = ((terms[0] & terms[1]) | (terms[0] & terms[2]) | (terms[1] & terms[2])) << 1;
+  assign second_sum = first_sum ^ first_carry ^ terms[3];
+  assign second_carry = ((first_sum & first_carry) | (first_sum & terms[3]) |
+      (first_carry & terms[3])) << 1;
+  assign product_sum = second_sum ^ {WordWidth{negate_product}};
+  assign product_carry = second_carry ^ {WordWidth{negate_product}};
+  assign mac_sum = accumulator ^ product_sum ^ product_carry;
+  assign mac_carry = (((accumulator & product_sum) | (accumulator & product_carry) |
+      (product_sum & product_carry)) << 1) | word_t'(negate_product);
 
   // ==========================================================================
   // Adder, one 18-bit limb a cycle with a registered carry
   // ==========================================================================
-  logic                   subtract;
-  limbs_t                 limbs_a;
-  limbs_t                 limbs_b;
-  logic   [LimbWidth-1:0] limb_a;
-  logic   [LimbWidth-1:0] limb_b;
-  logic                   limb_carry_in;
-  logic                   carry_q;
-  logic   [  LimbWidth:0] limb_sum;
-  logic                   adding;
+  // A multiply adds its carry-save sum from its third step on
+  localparam int unsigned LimbIndexWidth = $clog2(LimbCount + 1);
+  localparam int unsigned MultiplyFirstLimb = 2;
 
-  assign adding = running && (word.op == OpAdd || word.op == OpSubtract);
-  assign subtract = (word.op == OpSubtract);
+  logic                        subtract;
+  limbs_t                      limbs_a;
+  limbs_t                      limbs_b;
+  logic   [LimbIndexWidth-1:0] limb_q;
+  logic   [     LimbWidth-1:0] limb_a;
+  logic   [     LimbWidth-1:0] limb_b;
+  logic                        limb_carry_in;
+  logic                        carry_q;
+  logic   [       LimbWidth:0] limb_sum;
+  logic                        adding;
+
+  assign adding = running && (word.op == OpAdd || word.op == OpSubtract ||
+      (multiplying && step_q >= OpStepWidth'(MultiplyFirstLimb)));
+  assign subtract = word.subtract;
   assign limbs_a = limbs_t'({LimbWidth'(0), operand_a});
   assign limbs_b = limbs_t'({LimbWidth'(0), operand_b});
-  assign limb_a = limbs_a[step_q];
-  assign limb_b = subtract ? ~limbs_b[step_q] : limbs_b[step_q];
-  assign limb_carry_in = (step_q == '0) ? subtract : carry_q;
+  assign limb_a = limbs_a[limb_q];
+  assign limb_b = subtract ? ~limbs_b[limb_q] : limbs_b[limb_q];
+  assign limb_carry_in = (limb_q == '0) ? word.carry_first : carry_q;
   assign limb_sum = {1'b0, limb_a} + {1'b0, limb_b} + {{LimbWidth{1'b0}}, limb_carry_in};
 
   always_ff @(posedge clk) begin
     if (adding) begin
       carry_q <= limb_sum[LimbWidth];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limb_q <= '0;
+    end else if (fetching) begin
+      limb_q <= '0;
+    end else if (adding) begin
+      limb_q <= limb_q + 1'b1;
     end
   end
 
@@ -376,14 +506,15 @@ module hds_cal_solver
       OpShift: begin
         write_enable = 1'b1;
       end
-      OpMultiply: begin
-        write_enable = (step_q == OpStepWidth'(1'b1));
-        write_data   = $unsigned(WordWidth'(product));
-        op_done      = (step_q == OpStepWidth'(1'b1));
+      OpMultiply, OpMultiplyAdd, OpMultiplySubtract: begin
+        write_enable = (step_q >= OpStepWidth'(MultiplyFirstLimb));
+        write_limbs  = LimbCount'(1'b1) << limb_q;
+        write_data   = word_t'({LimbCount{limb_sum[LimbWidth-1:0]}});
+        op_done      = (step_q == OpStepWidth'(MultiplyFirstLimb + LimbCount - 1));
       end
       OpAdd, OpSubtract: begin
         write_enable = 1'b1;
-        write_limbs  = LimbCount'(1'b1) << step_q;
+        write_limbs  = LimbCount'(1'b1) << limb_q;
         write_data   = word_t'({LimbCount{limb_sum[LimbWidth-1:0]}});
         op_done      = (step_q == OpStepWidth'(LimbCount - 1));
       end
@@ -409,8 +540,11 @@ module hds_cal_solver
       OpJumpFail: begin
         jump = fail_q;
       end
-      OpSpan, OpScale, OpSetShift, OpMarkEmpty, OpFailNotPositive, OpFailNegative, OpQuality,
-      OpFitZero, OpFinish, OpRefuse: begin
+      OpFinish, OpRefuse: begin
+        op_done = 1'b0;
+      end
+      OpSpan, OpSpanSums, OpScale, OpSetShift, OpMarkEmpty, OpFailNotPositive, OpFailNegative,
+      OpQuality, OpFitZero: begin
         write_enable = 1'b0;
       end
       default: begin
@@ -459,9 +593,7 @@ module hds_cal_solver
     end else if (running && word.op == OpFitZero && not_positive) begin
       quality_q <= '0;
     end else if (running && word.op == OpQuality) begin
-      if (operand_a[WordWidth-1]) begin
-        quality_q <= '0;
-      end else if (|operand_a[WordWidth-2:16]) begin
+      if (|operand_a[WordWidth-1:16]) begin
         quality_q <= '1;
       end else begin
         quality_q <= operand_a[15:0];
