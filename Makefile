@@ -87,7 +87,8 @@ else ifeq ($(BENCH),top)
 	  $(if $(filter 1,$(RANDOM_STATE)),$(call sim_random_state,$(SEED),hds_top)))
 else
 	$(call sim_run,$(RTL_F_default) $(SVA_F_default) $(word 1,$(UNIT_$(BENCH))),$(MODEL_C),\
-	  $(word 2,$(UNIT_$(BENCH))),$(SEED),,+HDS_TEST=$(TEST) +HDS_OUT=$(OUT) $(PLUSARGS))
+	  $(word 2,$(UNIT_$(BENCH))),$(SEED),,+HDS_TEST=$(TEST) +HDS_OUT=$(OUT) $(PLUSARGS) \
+	  $(if $(filter 1,$(RANDOM_STATE)),$(call sim_random_state,$(SEED),hds_$(BENCH))))
 endif
 
 test:

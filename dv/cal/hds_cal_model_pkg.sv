@@ -88,6 +88,7 @@ package hds_cal_model_pkg;
 
   `include "hds_cal_plant.svh"
   `include "hds_cal_reference.svh"
+  `include "hds_cal_solver_model.svh"
 
 endpackage
 /* verilator lint_on UNUSEDSIGNAL */

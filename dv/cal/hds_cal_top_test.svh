@@ -29,6 +29,8 @@ typedef struct {
   int              mag2;
   int              angle1;
   int              angle2;
+  int              accepted_count;
+  int              refused_count;
 } cal_outcome_t;
 
 class hds_cal_test extends hds_base_test;
@@ -221,6 +223,8 @@ class hds_cal_test extends hds_base_test;
           (refused_total & 32'hFFFF) <= 1,
           $sformatf("counters moved from %0d/%0d to %0d/%0d in one block", accepted_total,
                     refused_total, count[15:0], count[31:16]));
+    outcome.accepted_count = int'(count[15:0]);
+    outcome.refused_count  = int'(count[31:16]);
     outcome.reason  = int'(quality[17:16]);
     outcome.quality = int'(quality[15:0]);
     outcome.mag1    = int'(gain1[15:0]);
@@ -235,6 +239,7 @@ class hds_cal_test extends hds_base_test;
   task check_block(block_t block, bit expect_outcome = 1'b1);
     cal_outcome_t    outcome;
     hds_cal_solution solution;
+    hds_cal_exact    exact;
     bank_fields_t    expected;
     bank_fields_t    committed;
     real             scale;
@@ -263,6 +268,8 @@ class hds_cal_test extends hds_base_test;
 
     solution = new();
     solution.compute(block.sums, min_quality);
+    exact = new();
+    exact.solve_block(block.sums, min_quality, nominal);
     if (outcome.accepted) reason_count[0]++;
     else reason_count[outcome.reason]++;
     note($sformatf("block at edge %0d: %s reason %0d (model %0d), quality %0d (model %0d), G1 %0d/%0d, G2 %0d/%0d",
@@ -270,7 +277,34 @@ class hds_cal_test extends hds_base_test;
                    outcome.reason, solution.reason, outcome.quality, solution.quality_code,
                    outcome.mag1, outcome.angle1, outcome.mag2, outcome.angle2));
 
-    // Reason
+    // Bit-exact solver results: the counter that moved, the reason, and the
+    // fields of a solved block
+    check(exact.range_errors == 0,
+          $sformatf("block at edge %0d: solver model has %0d values outside their specified range, first: %s",
+                    block.f, exact.range_errors, exact.range_note));
+    check(outcome.accepted == (exact.reason == 0) && outcome.refused == (exact.reason != 0) &&
+          outcome.accepted_count == (accepted_total & 32'hFFFF) &&
+          outcome.refused_count == (refused_total & 32'hFFFF),
+          $sformatf("block at edge %0d: CAL_COUNT accepted %0d refused %0d, expected %0d %0d from the solver model (reason %0d)",
+                    block.f, outcome.accepted_count, outcome.refused_count,
+                    (accepted_total - int'(outcome.accepted) + int'(exact.reason == 0)) & 32'hFFFF,
+                    (refused_total - int'(outcome.refused) + int'(exact.reason != 0)) & 32'hFFFF,
+                    exact.reason));
+    if (outcome.refused) begin
+      check(outcome.reason == exact.reason,
+            $sformatf("block at edge %0d: reason %0d, solver model %0d", block.f, outcome.reason,
+                      exact.reason));
+    end
+    if (exact.reason <= 1) begin
+      check(outcome.quality == exact.quality && outcome.mag1 == exact.mag1 &&
+            outcome.mag2 == exact.mag2 && outcome.angle1 == exact.angle1 &&
+            outcome.angle2 == exact.angle2,
+            $sformatf("block at edge %0d: quality %0d, magnitudes %0d %0d, angles %0d %0d; solver model %s",
+                      block.f, outcome.quality, outcome.mag1, outcome.mag2, outcome.angle1,
+                      outcome.angle2, exact.describe()));
+    end
+
+    // Reason against the double-precision solve
     if (solution.reason >= 2 || solution.exact_quality) begin
       check((outcome.accepted ? 0 : outcome.reason) == solution.reason,
             $sformatf("block at edge %0d: outcome reason %0d, model %0d", block.f,
@@ -326,9 +360,14 @@ class hds_cal_test extends hds_base_test;
           $sformatf("accepted outcome of the block ending at edge %0d not seen on irq at edge %0d",
                     block.f, block.f + longint'(OutcomeAccepted) + 1));
 
-    // The commit holds the rounded state after the step
-    state    = state_step(state, outcome.mag1, outcome.mag2, outcome.angle1, outcome.angle2,
-                          nominal, step);
+    // The commit holds the rounded state after the step on the solver
+    // model's results, or on the reported ones when the model refused
+    if (exact.reason == 0) begin
+      state = state_step(state, exact.mag1, exact.mag2, exact.angle1, exact.angle2, nominal, step);
+    end else begin
+      state = state_step(state, outcome.mag1, outcome.mag2, outcome.angle1, outcome.angle2,
+                         nominal, step);
+    end
     expected = state_round(state);
     wait_edge(block.f + longint'(SolveLimit) + 64);
     read_active(committed);

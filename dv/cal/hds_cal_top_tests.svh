@@ -739,7 +739,7 @@ class hds_cal_update_discard_test extends hds_cal_test;
 
   virtual task run();
     block_t          block;
-    hds_cal_solution solution;
+    hds_cal_exact    exact;
     bank_fields_t    earlier;
     bank_fields_t    later;
     bank_fields_t    shadow;
@@ -761,11 +761,11 @@ class hds_cal_update_discard_test extends hds_cal_test;
     foreach (offsets[index]) begin
       next_block(block);
       if (block.f == 0) break;
-      solution = new();
-      solution.compute(block.sums, min_quality);
-      if (solution.reason != 0 || !solution.exact_quality) begin
-        fail($sformatf("block ending at edge %0d is not clearly accepted by the model (reason %0d)",
-                       block.f, solution.reason));
+      exact = new();
+      exact.solve_block(block.sums, min_quality, nominal);
+      if (exact.reason != 0) begin
+        fail($sformatf("block ending at edge %0d is not accepted by the solver model (reason %0d)",
+                       block.f, exact.reason));
         break;
       end
       handshake   = block.f + longint'(OutcomeAccepted) + 1;

@@ -818,16 +818,156 @@ task automatic test_fit_zero();
                 $sformatf("block %0d: reason %0d quality %0d, expected a quality refusal with quality 0",
                           block, cal_regs_result.reason, cal_regs_result.quality));
 
-    // Angles of a zero fit carry no specified value, so only the magnitudes are checked
+    // Zero vectors: both magnitudes 0, both angles the CORDIC's 0x4707
     expect_true(cal_regs_result.gain1_mag == 16'h0 && cal_regs_result.gain2_mag == 16'h0,
                 $sformatf("block %0d: magnitudes %0d %0d, expected 0 and 0 for a fit of zero",
                           block, cal_regs_result.gain1_mag, cal_regs_result.gain2_mag));
+    expect_true(int'(cal_regs_result.gain1_angle) == SolverZeroAngle &&
+                int'(cal_regs_result.gain2_angle) == SolverZeroAngle,
+                $sformatf("block %0d: angles 0x%04h 0x%04h, expected 0x4707 for a fit of zero",
+                          block, cal_regs_result.gain1_angle, cal_regs_result.gain2_angle));
   end
   expect_true(reason_count[1] == seen_quality + 2 && refused_count == seen_refused + 2 &&
               accepted_count == 0,
               $sformatf("%0d quality refusals and %0d accepted blocks, expected 2 and 0",
                         reason_count[1] - seen_quality, accepted_count));
   expect_true(handshakes == 0, "an update taken after a fit of zero");
+endtask
+
+// ----------------------------------------------------------------------------
+// Saturated amplitude code: nominal at the top of its range, the stronger
+// branch's target limits at 2^24 - 1, k = 0 puts the state on it and its
+// rounding overflows to 0x10000, written as 0xFFFF
+// ----------------------------------------------------------------------------
+task automatic test_update_saturate();
+  real          mismatch_db[2] = '{-1.0, 1.0};
+  longint       seen;
+  longint       target;
+  longint       amplitude;
+  int           stronger;
+  int           weaker;
+  bank_fields_t offered;
+
+  plant.noise_on = 1'b0;
+  plant.set_path(1.05, 0.22);
+  cal_nominal = 32'hFFFF;
+  cal_step    = 0;
+  foreach (mismatch_db[index]) begin
+    disable_cal();
+    plant.set_mismatch(mismatch_db[index], 6.0);
+    wait_edges(3);
+    seen = accepted_count;
+    enable_cal(4, 4);
+    wait_outcomes(1, 7000);
+    expect_true(accepted_count == seen + 1,
+                $sformatf("block with branch %0d stronger not accepted (reason %0d)", index + 1,
+                          last_outcome.reason));
+    if (accepted_count != seen + 1) continue;
+
+    // Branch index + 1 is the stronger one
+    stronger  = index == 0 ? int'(last_outcome.gain1_mag) : int'(last_outcome.gain2_mag);
+    weaker    = index == 0 ? int'(last_outcome.gain2_mag) : int'(last_outcome.gain1_mag);
+    target    = update_target(cal_nominal, stronger, weaker);
+    amplitude = index == 0 ? state.a1 : state.a2;
+    offered   = last_offered;
+    $display("hds_cal_tb: branch %0d stronger, magnitudes %0d %0d, target 0x%06h, state 0x%06h, update a1 0x%04h a2 0x%04h",
+             index + 1, last_outcome.gain1_mag, last_outcome.gain2_mag, target, amplitude,
+             offered.a1, offered.a2);
+    expect_true(stronger > weaker,
+                $sformatf("magnitudes %0d %0d: branch %0d not the stronger",
+                          last_outcome.gain1_mag, last_outcome.gain2_mag, index + 1));
+    expect_true(target == SolverTargetHigh,
+                $sformatf("target of branch %0d is 0x%06h, not limited at 0xFFFFFF", index + 1,
+                          target));
+    expect_true(amplitude == SolverTargetHigh && ((amplitude + 128) >>> StateFraction) == 65536,
+                $sformatf("state of branch %0d is 0x%06h, its rounding does not overflow",
+                          index + 1, amplitude));
+    expect_true((index == 0 ? offered.a1 : offered.a2) == 16'hFFFF,
+                $sformatf("branch %0d amplitude written as 0x%04h, expected 0xFFFF", index + 1,
+                          index == 0 ? offered.a1 : offered.a2));
+    expect_true((index == 0 ? offered.a2 : offered.a1) < 16'hFFFF,
+                "the weaker branch's amplitude saturated too");
+  end
+  expect_reasons(0, 0, 0, 2);
+endtask
+
+// ----------------------------------------------------------------------------
+// Solver results over varied blocks: branch gains up to mismatch_db apart, any
+// phase, a feedback path from path_low_db to 0 dB, every reference mode that
+// solves, a determinant of at least 2^-4 r11 r22, and random settings. Every
+// outcome is compared with the solver model bit for bit, and with the
+// double-precision solve within the accuracy table. Three blocks fit noise or
+// a feedback that hardly correlates, so that refused blocks are compared too.
+// ----------------------------------------------------------------------------
+localparam int SweepBlocks = 40;
+
+task automatic test_solver_sweep(real mismatch_db, real path_low_db);
+  ref_mode_e modes[4] = '{RefPhases, RefFull, RefSmall, RefNearSingular};
+  real       path_db;
+  int        delay;
+
+  constant_turns = 0.23;
+  for (int block = 0; block < SweepBlocks; block++) begin
+    disable_cal();
+    plant.set_mismatch(stimulus_rng.uniform_range(-mismatch_db, mismatch_db),
+                       stimulus_rng.uniform_range(-180.0, 180.0),
+                       stimulus_rng.uniform_range(0.5, 1.0));
+    path_db = stimulus_rng.uniform_range(path_low_db, 0.0);
+    plant.set_path($pow(10.0, path_db / 20.0), stimulus_rng.uniform());
+    plant.snr_db   = stimulus_rng.uniform_range(10.0, 80.0);
+    plant.noise_on = stimulus_rng.below(8) != 0;
+    ref_mode       = modes[block < 4 ? block : stimulus_rng.below(3) == 0 ?
+                           stimulus_rng.below(4) : 0];
+    near_angle     = $asin($sqrt(stimulus_rng.uniform_range(256.0, 1024.0) / 4096.0));
+    // Blocks 4 and 5 fit noise, block 6 a feedback with a fit near zero
+    fb_mode        = block == 4 || block == 5 ? FbRandom : block == 6 ? FbAlternate : FbPlant;
+    gap_rate       = stimulus_rng.below(4) == 0 ? 0.05 : 0.0;
+    idle_rate      = stimulus_rng.below(4) == 0 ? 0.05 : 0.0;
+    case (stimulus_rng.below(3))
+      0:       cal_quality = 0;
+      1:       cal_quality = 32'hF000 + int'(stimulus_rng.below(32'h1000));
+      default: cal_quality = 32'hFD71;
+    endcase
+    cal_step    = int'(stimulus_rng.below(8));
+    cal_nominal = 32'h0100 + int'(stimulus_rng.below(32'hFF00));
+    delay       = 1 + int'(stimulus_rng.below(40));
+    wait_edges(3);
+    enable_cal(delay, delay);
+    wait_outcomes(1, 7000);
+    if (verbose) begin
+      $display("hds_cal_tb: sweep block %0d, mode %0d, path %.1f dB, counts %0d %0d, quality %0d, magnitudes %0d %0d, angles %0d %0d",
+               block, ref_mode, path_db, last_outcome.accepted, last_outcome.refused,
+               last_outcome.quality, last_outcome.gain1_mag, last_outcome.gain2_mag,
+               last_outcome.gain1_angle, last_outcome.gain2_angle);
+    end
+  end
+  $display("hds_cal_tb: sweep outcomes: %0d accepted, %0d quality, %0d singular, %0d energy",
+           reason_count[0], reason_count[1], reason_count[2], reason_count[3]);
+  expect_true(outcomes == SweepBlocks, $sformatf("%0d outcomes of %0d blocks", outcomes,
+                                                 SweepBlocks));
+  expect_reasons(0, 0, 2, 10);
+endtask
+
+// ----------------------------------------------------------------------------
+// Weak feedback: a path of -60 dB leaves a feedback of about 16 LSB, branch
+// gains within 1 dB, good fits well away from singular. The results are
+// compared bit for bit, and with the double-precision solve within the
+// accuracy table.
+// ----------------------------------------------------------------------------
+task automatic test_weak_feedback();
+  for (int block = 0; block < 6; block++) begin
+    disable_cal();
+    plant.set_mismatch(stimulus_rng.uniform_range(-1.0, 1.0),
+                       stimulus_rng.uniform_range(-10.0, 10.0));
+    plant.set_path($pow(10.0, -60.0 / 20.0), stimulus_rng.uniform());
+    plant.snr_db   = 60.0;
+    plant.noise_on = 1'b1;
+    cal_quality    = 0;
+    wait_edges(3);
+    enable_cal(3, 3);
+    wait_outcomes(1, 7000);
+  end
+  expect_reasons(0, 0, 0, 6);
 endtask
 
 // ----------------------------------------------------------------------------
@@ -852,6 +992,10 @@ task automatic run_test(string name);
     "thresholds":       test_thresholds();
     "update_edges":     test_update_edges();
     "fit_zero":         test_fit_zero();
+    "update_saturate":  test_update_saturate();
+    "solver_sweep":     test_solver_sweep(6.0, -40.0);
+    "solver_sweep_wide": test_solver_sweep(12.0, -70.0);
+    "weak_feedback":    test_weak_feedback();
     default:            fail($sformatf("unknown test %s", name));
   endcase
 endtask

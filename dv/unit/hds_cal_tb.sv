@@ -83,6 +83,8 @@ module hds_cal_tb;
   // Scenario state, written by the test and read every cycle
   // --------------------------------------------------------------------------
   string        test_name;
+  string        base_name;
+  bit           random_start;
   bit           verbose;
   event         cycle_checked;
   longint       edge_now;
@@ -177,6 +179,7 @@ module hds_cal_tb;
   int           expected_refused;
   hds_cal_result_t last_outcome;
   bank_fields_t last_update;
+  bank_fields_t last_offered;
 
   // --------------------------------------------------------------------------
   // Errors
@@ -406,8 +409,10 @@ module hds_cal_tb;
   // --------------------------------------------------------------------------
   // Cycle engine
   // --------------------------------------------------------------------------
+  // Reset falls at 1 ns, so that asynchronous resets see an edge before the
+  // first clock from any initial state
   initial begin
-    rst_n                 = 1'b0;
+    rst_n                 = 1'b1;
     fb_axis_tvalid        = 1'b0;
     fb_axis_tdata         = '0;
     combine_cal_branch    = '0;
@@ -420,6 +425,8 @@ module hds_cal_tb;
     regs_cal_branch_bank[1] = full_bank(bank_copy[1]);
     bank_driven             = bank_copy;
     foreach (stream_edge[index]) stream_edge[index] = -1;
+    #1;
+    rst_n = 1'b0;
   end
 
   // Register unit emulation at edge n, from the handshake decided at n
@@ -653,7 +660,9 @@ module hds_cal_tb;
     bit              accepted;
     bit              refused;
     hds_cal_solution solution;
+    hds_cal_exact    exact;
     int              reason;
+    int              model_reason;
     real             scale;
     real             ratio_unit;
     real             ratio_model;
@@ -686,8 +695,12 @@ module hds_cal_tb;
 
     solution = new();
     solution.compute(solve_sums, cal_quality);
+    exact = new();
+    exact.solve_block(solve_sums, cal_quality, cal_nominal);
+    model_reason = exact.reason;
     reason = accepted ? 0 : int'(cal_regs_result.reason);
     if (verbose) begin
+      $display("[edge %0d] solver model: %s", edge_now, exact.describe());
       $display("[edge %0d] outcome %0d after %0d edges: reason %0d (model %0d), quality %0d (model %0d), det %f of r11 r22, shift %0d, mags %0d %0d, angles %0d %0d",
                edge_now, outcomes, edge_now - solve_end, reason, solution.reason,
                cal_regs_result.quality, solution.quality_code,
@@ -702,8 +715,9 @@ module hds_cal_tb;
                 $sformatf("outcome (reason %0d) %0d edges after the block end, specified %0d",
                           reason, edge_now - solve_end, outcome_delay(reason)));
 
-    // Counters and reason
-    if (accepted) expected_accepted = (expected_accepted + 1) & 32'hFFFF;
+    // Counters follow the solver model's outcome, then resume from the unit's
+    // values so that one wrong outcome is reported once
+    if (model_reason == 0) expected_accepted = (expected_accepted + 1) & 32'hFFFF;
     else expected_refused = (expected_refused + 1) & 32'hFFFF;
     expect_true(int'(cal_regs_result.accepted) == expected_accepted,
                 $sformatf("accepted counter %0d, expected %0d", cal_regs_result.accepted,
@@ -711,6 +725,32 @@ module hds_cal_tb;
     expect_true(int'(cal_regs_result.refused) == expected_refused,
                 $sformatf("refused counter %0d, expected %0d", cal_regs_result.refused,
                           expected_refused));
+    expected_accepted = int'(cal_regs_result.accepted);
+    expected_refused  = int'(cal_regs_result.refused);
+
+    // Bit-exact solver results
+    expect_true(exact.range_errors == 0,
+                $sformatf("solver model: %0d values outside their specified range, first: %s",
+                          exact.range_errors, exact.range_note));
+    expect_true(reason == model_reason,
+                $sformatf("outcome reason %0d, solver model %0d: %s", reason, model_reason,
+                          exact.describe()));
+    if (model_reason <= 1) begin
+      expect_true(int'(cal_regs_result.quality) == exact.quality &&
+                  int'(cal_regs_result.gain1_mag) == exact.mag1 &&
+                  int'(cal_regs_result.gain2_mag) == exact.mag2 &&
+                  int'(cal_regs_result.gain1_angle) == exact.angle1 &&
+                  int'(cal_regs_result.gain2_angle) == exact.angle2,
+                  $sformatf("quality %0d, magnitudes %0d %0d, angles %0d %0d; solver model %s",
+                            cal_regs_result.quality, cal_regs_result.gain1_mag,
+                            cal_regs_result.gain2_mag, cal_regs_result.gain1_angle,
+                            cal_regs_result.gain2_angle, exact.describe()));
+    end
+    if (model_reason == 0) begin
+      expect_true(exact.target1 == update_target(cal_nominal, exact.mag1, exact.mag2) &&
+                  exact.target2 == update_target(cal_nominal, exact.mag2, exact.mag1),
+                  "solver model targets differ from the update rule's");
+    end
     if (refused) begin
       expect_true(cal_regs_result.reason != RefuseNone, "refusal with reason none");
     end else begin
@@ -783,12 +823,19 @@ module hds_cal_tb;
                   $sformatf("angle of G2 %0d, model %0d", cal_regs_result.gain2_angle, angle));
     end
 
-    // Accepted: the state steps on the reported values
-    if (accepted) begin
+    // Accepted: the state steps on the solver model's results, or on the
+    // reported ones when the model refused the block
+    if (accepted && model_reason == 0) begin
+      state = state_step(state, exact.mag1, exact.mag2, exact.angle1, exact.angle2, cal_nominal,
+                         cal_step);
+    end else if (accepted) begin
       state = state_step(state, int'(cal_regs_result.gain1_mag), int'(cal_regs_result.gain2_mag),
                          int'(cal_regs_result.gain1_angle), int'(cal_regs_result.gain2_angle),
                          cal_nominal, cal_step);
-      last_update = state_round(state);
+    end
+    if (accepted) begin
+      last_update  = state_round(state);
+      last_offered = fields_of(cal_regs_update);
       expect_true(cal_regs_update_valid === 1'b1, "accepted block without an update offer");
       expect_true(fields_of(cal_regs_update) == last_update,
                   $sformatf("update %h, model %h", fields_of(cal_regs_update), last_update));
@@ -896,6 +943,10 @@ module hds_cal_tb;
     longint unsigned seed;
 
     if (!$value$plusargs("HDS_TEST=%s", test_name)) test_name = "sums";
+    // random_init_<test> runs <test> from the random initial state that the
+    // runner gives the unit, after a reset of one edge
+    random_start = test_name.len() > 12 && test_name.substr(0, 11) == "random_init_";
+    base_name    = random_start ? test_name.substr(12, test_name.len() - 1) : test_name;
     verbose = $test$plusargs("HDS_VERBOSE");
     seed = {$urandom(), $urandom()};
     stimulus_rng = new(seed);
@@ -905,18 +956,18 @@ module hds_cal_tb;
     drive_reset  = 1'b1;
     $display("hds_cal_tb: test %s", test_name);
 
-    repeat (4) @(posedge clk);
+    repeat (random_start ? 1 : 4) @(posedge clk);
     #2;
     drive_reset = 1'b0;
 
-    run_test(test_name);
+    run_test(base_name);
 
     wait_edges(4);
     if (checks == 0) fail("nothing was checked");
     $display("hds_cal_tb: %0d checks, %0d errors, %0d outcomes (%0d accepted, %0d refused), %0d overruns, %0d abandoned, longest solve %0d edges, %0d pairs",
              checks, errors, outcomes, accepted_count, refused_count, overruns, abandoned,
              solve_cycles_max, sums_model.pairs_taken);
-    if (errors == 0) $display("HDS_RESULT PASS");
+    if (errors == 0 && hds_sva_pkg::failures == 0) $display("HDS_RESULT PASS");
     else $display("HDS_RESULT FAIL");
     $finish;
   end
