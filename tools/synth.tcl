@@ -6,7 +6,7 @@
 # Arguments
 # ----------------------------------------------------------------------------
 # Words come in pairs of key and value. Keys of the second list may repeat.
-set single_keys {top filelist sdc out threads macros}
+set single_keys {top filelist sdc out threads macros stages}
 set list_keys   {lib lef param units dont_use reset}
 
 foreach key $single_keys { set option($key) "" }
@@ -106,7 +106,13 @@ read_sdc $option(sdc)
 # ----------------------------------------------------------------------------
 # Build
 # ----------------------------------------------------------------------------
-synthesize
+# The inner stages guide the equivalence check and leave the netlist as it is
+if {$option(stages) ne ""} {
+  file delete -force $option(stages)
+  synthesize -stages $option(stages)
+} else {
+  synthesize
+}
 
 write_netlist [file join $option(out) $option(top).v]
 

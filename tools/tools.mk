@@ -32,22 +32,24 @@ tools-check:
 # Synthesis
 # ============================================================================
 # One build at one corner with tools/synth.tcl. $(1) file list, $(2) top,
-# $(3) parameters as NAME=VALUE, $(4) constraints, $(5) result folder. The
-# libraries, LEF files, barred cells, reset, macro count and units come from
-# SYN_LIBS, SYN_LEFS, SYN_DONT_USE, SYN_RESET, SYN_MACROS and SYN_UNITS. The
-# run fails unless the estimate of the layout (FLOW-040) meets the clock.
+# $(3) parameters as NAME=VALUE, $(4) constraints, $(5) result folder,
+# $(6) Liberty files, standard cells first, $(7) units as instance=module,
+# $(8) expected macro count, $(9) folder of the inner stages for the
+# equivalence check, or empty. The LEF files, barred cells and reset come
+# from SYN_LEFS, SYN_DONT_USE and SYN_RESET. The run fails unless the
+# estimate of the layout (FLOW-040) meets the clock.
 SYN_THREADS ?= $(shell nproc)
 
 synth_run = \
   test -n "$(PDK_ROOT)" || { echo "synthesis: PDK_ROOT is not set" >&2; exit 1; }; \
   rm -rf $(5)/reports $(5)/$(2).v $(5)/synth.log && mkdir -p $(5) && \
   $(SYN_BIN) tools/synth.tcl top $(2) filelist $(1) sdc $(4) out $(5) threads $(SYN_THREADS) \
-    $(foreach f,$(SYN_LIBS),lib $(f)) $(foreach f,$(SYN_LEFS),lef $(f)) \
+    $(foreach f,$(6),lib $(f)) $(foreach f,$(SYN_LEFS),lef $(f)) \
     $(foreach p,$(3),param $(p)) $(foreach c,$(SYN_DONT_USE),dont_use $(c)) \
-    $(foreach r,$(SYN_RESET),reset $(r)) $(foreach u,$(SYN_UNITS),units $(u)) \
-    $(if $(SYN_MACROS),macros $(SYN_MACROS)) \
+    $(foreach r,$(SYN_RESET),reset $(r)) $(foreach u,$(7),units $(u)) \
+    $(if $(8),macros $(8)) $(if $(9),stages $(9)) \
     > $(5)/synth.log 2>&1 || { tail -n 20 $(5)/synth.log >&2; exit 1; }; \
   grep -h 'FLOW-04[02]' $(5)/synth.log; \
   cat $(5)/reports/units.txt; \
   grep -q 'FLOW-040.* is met ' $(5)/synth.log || \
-    { echo "synthesis: the clock is missed" >&2; exit 1; }
+    { echo "synthesis: the clock is missed in $(5)" >&2; exit 1; }
