@@ -169,12 +169,82 @@ clean:
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
-# Default build at the slow corner. Results go to SYN_DIR.
+# Both builds at the slow corner, each in its own folder. The default build
+# also keeps its inner stages, which guide the equivalence check.
 include syn/synth.mk
 
-SYN_DIR ?= $(BUILD_DIR)/synth
+SYN_DIR_default ?= $(BUILD_DIR)/synth-default
+SYN_DIR_phase   ?= $(BUILD_DIR)/synth-phase
+SYN_STAGES_default = $(SYN_DIR_default)/stages
 
-.PHONY: synth
+.PHONY: synth $(addprefix synth-,$(BUILDS))
 
-synth:
-	$(call synth_run,$(RTL_F_default),$(SYN_TOP),$(PARAMS_default),$(SYN_SDC),$(SYN_DIR))
+synth: $(addprefix synth-,$(BUILDS))
+
+$(addprefix synth-,$(BUILDS)): synth-%:
+	$(call synth_run,$(RTL_F_$*),$(SYN_TOP),$(PARAMS_$*),$(SYN_SDC),$(SYN_DIR_$*),$(SYN_LIBS_$*),$(SYN_UNITS_$*),$(SYN_MACROS_$*),$(SYN_STAGES_$*))
+
+# ----------------------------------------------------------------------------
+# Layout
+# ----------------------------------------------------------------------------
+# The default build placed and routed at the slow and fast corners, from its
+# netlist of synthesis. The flow's folders go to PNR_DIR.
+include tools/pnr.mk
+
+PNR_DIR ?= $(BUILD_DIR)/pnr
+
+.PHONY: pnr
+
+pnr: synth-default
+	$(call pnr_run,$(SYN_DIR_default)/$(SYN_TOP).v,syn/pnr/config.mk,$(PNR_DIR))
+	python3 syn/pnr/layout_report.py --work $(PNR_DIR)
+
+# ----------------------------------------------------------------------------
+# Equivalence and netlist runs
+# ----------------------------------------------------------------------------
+# The equivalence check proves the netlist of synthesis of the default build
+# against its RTL, then EQUIV_NETLIST, by default the routed netlist of make
+# pnr, against the netlist of synthesis. The netlist runs take the netlist of
+# synthesis. It is synthesized first where it is missing or older than its
+# sources. The bound checkers are left out of the netlist runs because they
+# bind to RTL signals.
+include tools/signoff.mk
+
+SYN_NETLIST   = $(SYN_DIR_default)/$(SYN_TOP).v
+EQUIV_NETLIST ?= $(PNR_DIR)/results/ihp-sg13g2/$(SYN_TOP)/base/6_final.v
+EQUIV_DIR     ?= $(BUILD_DIR)/equiv
+EQUIV_DROP    ?=
+GATE_NETLIST  ?= $(SYN_NETLIST)
+GATE_DIR      ?= $(BUILD_DIR)/gate
+GATE_TEST     ?= phase_matched
+GATE_SEED     ?= 1
+GATE_OUT       = $(GATE_DIR)/top-$(GATE_TEST)-$(GATE_SEED)
+GATE_CHECK     = $(word 5,$(shell awk '$$1 == "top" && $$2 == "default" && $$3 == "$(GATE_TEST)" && \
+                   $$4 == "$(GATE_SEED)"' dv/tests.list))
+
+.PHONY: equiv gate gate-test gate-reset
+
+$(SYN_NETLIST): $(filter %.sv %.v,$(file < $(RTL_F_default))) $(RTL_F_default) $(SYN_SDC) syn/synth.mk \
+                tools/synth.tcl
+	$(MAKE) --no-print-directory synth-default BUILD_DIR=$(BUILD_DIR)
+
+equiv: $(SYN_NETLIST)
+	test -f $(EQUIV_NETLIST) || { echo "equivalence: missing netlist $(EQUIV_NETLIST)" >&2; exit 1; }
+	$(call equiv_rtl_run,$(RTL_F_default),$(SYN_TOP),$(PARAMS_default),$(SYN_NETLIST),\
+	  $(SYN_STAGES_default),$(EQUIV_DIR)/synthesis,$(SYN_LIBS_default),$(SYN_CLOCK))
+	$(if $(filter $(abspath $(SYN_NETLIST)),$(abspath $(EQUIV_NETLIST))),,\
+	  $(call equiv_netlist_run,$(SYN_NETLIST),$(SYN_TOP),$(EQUIV_NETLIST),$(EQUIV_DIR)/netlist,\
+	    $(SYN_LIBS_default),$(SYN_CLOCK),$(EQUIV_DROP)))
+
+gate: gate-test gate-reset
+
+gate-test: $(GATE_NETLIST)
+	rm -rf $(GATE_OUT) && mkdir -p $(GATE_OUT)
+	$(call gate_sim_run,$(TB_F),$(MODEL_C) $(GATE_NETLIST) $(SYN_CELL_MODELS),hds_tb,$(GATE_SEED),\
+	  HDS_NETLIST $(SYN_MODEL_DEFINES),+HDS_TEST=$(GATE_TEST) +HDS_OUT=$(GATE_OUT),$(GATE_OUT)/sim.log)
+	$(if $(GATE_CHECK),python3 $(GATE_CHECK) $(GATE_OUT))
+
+gate-reset: $(GATE_NETLIST)
+	mkdir -p $(GATE_DIR)
+	$(call gate_sim_run,,dv/gate/hds_gate_reset_tb.sv $(GATE_NETLIST) $(SYN_CELL_MODELS),\
+	  hds_gate_reset_tb,$(GATE_SEED),$(SYN_MODEL_DEFINES),,$(GATE_DIR)/reset.log)

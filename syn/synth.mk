@@ -9,29 +9,49 @@ SYN_TOP      := hds_top
 SYN_SDC      := syn/hds.sdc
 SYN_RESET    := rst_n
 
-# Delay line of the calibration unit, 256 words of 64 bits in two macros
-SYN_MACROS   := 2
+# ----------------------------------------------------------------------------
+# Builds
+# ----------------------------------------------------------------------------
+# The delay line of the calibration unit, 256 words of 64 bits, is two
+# macros. The phase-only build has no calibration unit and no macro.
+SYN_MACROS_default := 2
+SYN_MACROS_phase   := 0
 
 # Units reported apart, as instance path and module
-SYN_UNITS    := u_in=hds_in \
-                u_polar=hds_polar \
-                u_arg=hds_arg \
-                u_asin=hds_asin \
-                u_combine=hds_combine \
-                g_cal/u_cal=hds_cal \
-                u_regs=hds_regs
+SYN_UNITS_phase    := u_in=hds_in \
+                      u_polar=hds_polar \
+                      u_arg=hds_arg \
+                      u_asin=hds_asin \
+                      u_combine=hds_combine \
+                      u_regs=hds_regs
+SYN_UNITS_default  := $(SYN_UNITS_phase) \
+                      g_cal/u_cal=hds_cal
 
 # ----------------------------------------------------------------------------
 # Process kit
 # ----------------------------------------------------------------------------
 # The standard cells come first because the first library sets the units.
-SYN_KIT      := $(PDK_ROOT)/ihp-sg13g2/libs.ref
-SYN_LIBS     := $(SYN_KIT)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
-                $(SYN_KIT)/sg13g2_sram/lib/RM_IHPSG13_2P_256x32_c2_bm_bist_slow_1p08V_125C.lib
-SYN_LEFS     := $(SYN_KIT)/sg13g2_stdcell/lef/sg13g2_tech.lef
+SYN_KIT        := $(PDK_ROOT)/ihp-sg13g2/libs.ref
+SYN_CELL_LIB   := $(SYN_KIT)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+SYN_MACRO_LIBS := $(SYN_KIT)/sg13g2_sram/lib/RM_IHPSG13_2P_256x32_c2_bm_bist_slow_1p08V_125C.lib
+SYN_LIBS_default := $(SYN_CELL_LIB) $(SYN_MACRO_LIBS)
+SYN_LIBS_phase   := $(SYN_CELL_LIB)
+SYN_LEFS       := $(SYN_KIT)/sg13g2_stdcell/lef/sg13g2_tech.lef
 
 # Cells that the kit's OpenROAD platform bars are barred here too
 SYN_DONT_USE := sg13g2_lgcp_1 \
                 sg13g2_sighold \
                 sg13g2_slgcp_1 \
                 sg13g2_dfrbp_2
+
+# ----------------------------------------------------------------------------
+# Netlist runs and equivalence
+# ----------------------------------------------------------------------------
+# Verilog models of the kit's cells and macros. FUNCTIONAL selects the
+# macro model without timing checks.
+SYN_CLOCK         := clk
+SYN_CELL_MODELS   := $(SYN_KIT)/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
+                     $(SYN_KIT)/sg13g2_stdcell/verilog/sg13g2_udp.v \
+                     $(SYN_KIT)/sg13g2_sram/verilog/RM_IHPSG13_2P_256x32_c2_bm_bist.v \
+                     $(SYN_KIT)/sg13g2_sram/verilog/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v
+SYN_MODEL_DEFINES := FUNCTIONAL
