@@ -95,6 +95,7 @@ class hds_cal_exact;
   int     shift_energy; // se
   int     shift_mag;    // sm
   int     exponent;     // t
+  bit     left_limited; // the quality test shifted by the limit, t > 17
   longint det;
   longint det_n;
   longint numerator[4];
@@ -201,6 +202,8 @@ class hds_cal_exact;
     target2      = 0;
     range_errors = 0;
     range_note   = "";
+    exponent     = 0;
+    left_limited = 1'b0;
 
     // Sums into 24-bit mantissas, never shifted left
     group.delete();
@@ -266,6 +269,7 @@ class hds_cal_exact;
     // Quality test on Y - X
     x_test = longint'(min_quality) * energy_n;
     if (exponent > 0) begin
+      left_limited = exponent > SolverLeftLimit;
       y_test = fit_n <<< (exponent < SolverLeftLimit ? exponent : SolverLeftLimit);
     end else begin
       y_test = fit_n >>> (-exponent < SolverRightLimit ? -exponent : SolverRightLimit);

@@ -971,6 +971,59 @@ task automatic test_weak_feedback();
 endtask
 
 // ----------------------------------------------------------------------------
+// Left-shift limit of the quality exponent: branch 1 at full scale and a
+// branch 2 of a few LSB, with the feedback -s2, put c at 15 and the small sums
+// EYY and a on left shifts, so that t = 18 in every block
+// ----------------------------------------------------------------------------
+localparam int ShiftLimitBlocks = 3;
+
+task automatic test_quality_shift_limit();
+  sums_t  expected;
+  int     limited;
+  longint seen;
+
+  change_modes(RefShiftLimit, FbNegTwo, 0.0, 0.0);
+  seen = outcomes;
+
+  // 1,024 pairs of each branch 2 vector in every block
+  expected[SumR11]   = 64'sd4096 * 8191 * 8191;
+  expected[SumR22]   = 64'sd1024 * (8 + 8 + 8 + 13);
+  expected[SumR12Re] = 64'sd1024 * 8191;
+  expected[SumR12Im] = 0;
+  expected[SumP1Re]  = -64'sd1024 * 8191;
+  expected[SumP1Im]  = 0;
+  expected[SumP2Re]  = -expected[SumR22];
+  expected[SumP2Im]  = 0;
+  expected[SumEyy]   = expected[SumR22];
+
+  limited = 0;
+  enable_cal(2, 2);
+  for (int block = 0; block < ShiftLimitBlocks; block++) begin
+    wait_outcomes(1, 7000);
+    if (outcomes != seen + block + 1 || last_exact == null) continue;
+    expect_true(sums_model.last_sums == expected,
+                $sformatf("block %0d: sums not those of the stimulus", block));
+    $display("hds_cal_tb: block %0d, solver model %s", block, last_exact.describe());
+    if (last_exact.left_limited) limited++;
+    expect_true(last_exact.exponent > SolverLeftLimit && last_exact.left_limited,
+                $sformatf("block %0d: quality exponent t = %0d, not above %0d", block,
+                          last_exact.exponent, SolverLeftLimit));
+
+    // Every t of 17 or more reports 0xFFFF
+    expect_true(last_exact.reason == 0 && last_exact.quality == 32'hFFFF,
+                $sformatf("block %0d: solver model reason %0d quality 0x%04h, expected accepted with 0xFFFF",
+                          block, last_exact.reason, last_exact.quality));
+    expect_true(cal_regs_result.quality == 16'hFFFF && cal_regs_result.accepted == block + 1,
+                $sformatf("block %0d: quality 0x%04h, %0d accepted", block,
+                          cal_regs_result.quality, cal_regs_result.accepted));
+  end
+  expect_true(limited >= 1, "no block reached the left-shift limit of the quality exponent");
+  expect_true(outcomes == seen + ShiftLimitBlocks,
+              $sformatf("%0d outcomes of %0d blocks", outcomes - seen, ShiftLimitBlocks));
+  expect_reasons(0, 0, 0, ShiftLimitBlocks);
+endtask
+
+// ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
 task automatic run_test(string name);
@@ -996,6 +1049,7 @@ task automatic run_test(string name);
     "solver_sweep":     test_solver_sweep(6.0, -40.0);
     "solver_sweep_wide": test_solver_sweep(12.0, -70.0);
     "weak_feedback":    test_weak_feedback();
+    "quality_shift_limit": test_quality_shift_limit();
     default:            fail($sformatf("unknown test %s", name));
   endcase
 endtask

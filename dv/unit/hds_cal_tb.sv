@@ -28,7 +28,8 @@ module hds_cal_tb;
     RefSmall,      // amplitude of a few LSB, sums far below the mantissa width
     RefNearSingular,  // s2 close to a fixed rotation of s1
     RefPeriodic,   // one stored period of 4,096 phase pairs
-    RefRepeated    // phase pairs as RefPhases, each held from an even edge to the next
+    RefRepeated,   // phase pairs as RefPhases, each held from an even edge to the next
+    RefShiftLimit  // branch 1 at full scale, branch 2 a cycle of four vectors of 2 to 3 LSB
   } ref_mode_e;
 
   typedef enum int {
@@ -36,7 +37,8 @@ module hds_cal_tb;
     FbRandom,      // uniform over the full 16-bit range
     FbZero,        // silent receiver
     FbCorner,      // every component -32768
-    FbAlternate    // noise at even edges, negated at the next edge
+    FbAlternate,   // noise at even edges, negated at the next edge
+    FbNegTwo       // exactly -s2
   } fb_mode_e;
 
   // --------------------------------------------------------------------------
@@ -178,6 +180,7 @@ module hds_cal_tb;
   int           expected_accepted;
   int           expected_refused;
   hds_cal_result_t last_outcome;
+  hds_cal_exact    last_exact;    // solver model of the last outcome
   bank_fields_t last_update;
   bank_fields_t last_offered;
 
@@ -277,6 +280,7 @@ module hds_cal_tb;
       FbRandom: return 32'(stimulus_rng.next());
       FbZero:   return 32'h0;
       FbCorner: return 32'h8000_8000;
+      FbNegTwo: return {16'(-s14(word.q2)), 16'(-s14(word.i2))};
       default: begin
         cplx_t value;
         real   sigma;
@@ -347,6 +351,29 @@ module hds_cal_tb;
       end
       RefPeriodic: begin
         word = period_ref[int'(n % longint'(BlockPairs))];
+      end
+      RefShiftLimit: begin
+        word.valid = 1'b1;
+        word.i1    = to14(8191);
+        word.q1    = '0;
+        case (int'(n % 4))
+          0: begin
+            word.i2 = to14(2);
+            word.q2 = to14(2);
+          end
+          1: begin
+            word.i2 = to14(-2);
+            word.q2 = to14(2);
+          end
+          2: begin
+            word.i2 = to14(-2);
+            word.q2 = to14(-2);
+          end
+          default: begin
+            word.i2 = to14(3);
+            word.q2 = to14(-2);
+          end
+        endcase
       end
       default: begin
         word = phase_word(stimulus_rng.uniform(), stimulus_rng.uniform());
@@ -697,6 +724,7 @@ module hds_cal_tb;
     solution.compute(solve_sums, cal_quality);
     exact = new();
     exact.solve_block(solve_sums, cal_quality, cal_nominal);
+    last_exact   = exact;
     model_reason = exact.reason;
     reason = accepted ? 0 : int'(cal_regs_result.reason);
     if (verbose) begin
@@ -803,24 +831,40 @@ module hds_cal_tb;
                             solution.quality_code));
 
       // Magnitude ratio and angles
+      // The weaker gain over the stronger, so that a zero gain has a ratio
       scale = solution.error_scale();
-      if (cal_regs_result.gain1_mag != 0 && cabs(solution.gain1) > 0.0) begin
+      if (cabs(solution.gain1) >= cabs(solution.gain2) && cal_regs_result.gain1_mag != 0) begin
         ratio_unit  = real'(cal_regs_result.gain2_mag) / real'(cal_regs_result.gain1_mag);
         ratio_model = cabs(solution.gain2) / cabs(solution.gain1);
+      end else if (cabs(solution.gain2) > cabs(solution.gain1) &&
+                   cal_regs_result.gain2_mag != 0) begin
+        ratio_unit  = real'(cal_regs_result.gain1_mag) / real'(cal_regs_result.gain2_mag);
+        ratio_model = cabs(solution.gain1) / cabs(solution.gain2);
+      end else begin
+        ratio_unit  = -1.0;
+        ratio_model = 0.0;
+        fail($sformatf("stronger gain reported with magnitude 0 (magnitudes %0d %0d)",
+                       cal_regs_result.gain1_mag, cal_regs_result.gain2_mag));
+      end
+      if (ratio_unit >= 0.0) begin
         expect_true((ratio_unit > ratio_model ? ratio_unit - ratio_model : ratio_model - ratio_unit)
                     <= ratio_model * scale / 4096.0 + 2.0 / 32768.0 * (1.0 + ratio_model),
                     $sformatf("magnitude ratio %f, model %f", ratio_unit, ratio_model));
-      end else begin
-        fail($sformatf("magnitude of G1 is %0d", cal_regs_result.gain1_mag));
       end
       expect_true(cal_regs_result.gain1_mag[15] || cal_regs_result.gain2_mag[15],
                   "neither magnitude in 0x8000 to 0xFFFF");
-      angle = int'($floor(wrap_turns(carg(solution.gain1)) * 65536.0 + 0.5)) & 32'hFFFF;
-      expect_true(angle_distance(int'(cal_regs_result.gain1_angle), angle) <= 2.0 * scale,
-                  $sformatf("angle of G1 %0d, model %0d", cal_regs_result.gain1_angle, angle));
-      angle = int'($floor(wrap_turns(carg(solution.gain2)) * 65536.0 + 0.5)) & 32'hFFFF;
-      expect_true(angle_distance(int'(cal_regs_result.gain2_angle), angle) <= 2.0 * scale,
-                  $sformatf("angle of G2 %0d, model %0d", cal_regs_result.gain2_angle, angle));
+
+      // A gain that is exactly zero has no angle
+      if (cabs(solution.gain1) > 0.0) begin
+        angle = int'($floor(wrap_turns(carg(solution.gain1)) * 65536.0 + 0.5)) & 32'hFFFF;
+        expect_true(angle_distance(int'(cal_regs_result.gain1_angle), angle) <= 2.0 * scale,
+                    $sformatf("angle of G1 %0d, model %0d", cal_regs_result.gain1_angle, angle));
+      end
+      if (cabs(solution.gain2) > 0.0) begin
+        angle = int'($floor(wrap_turns(carg(solution.gain2)) * 65536.0 + 0.5)) & 32'hFFFF;
+        expect_true(angle_distance(int'(cal_regs_result.gain2_angle), angle) <= 2.0 * scale,
+                    $sformatf("angle of G2 %0d, model %0d", cal_regs_result.gain2_angle, angle));
+      end
     end
 
     // Accepted: the state steps on the solver model's results, or on the
