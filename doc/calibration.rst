@@ -184,23 +184,33 @@ groups in the table below.
 ================  =============================================  =====  ===================
 Group             Values                                         w      Shift
 ================  =============================================  =====  ===================
-Sums              the nine block sums, 48 bits                   23     c, never left
-Numerators        N1re, N1im, N2re, N2im                         18     sn
+Sums              all nine, applied to R11, R22, R12, EYY        23     c, never left
+Correlations      P1_RE, P1_IM, P2_RE, P2_IM, 48 bits            23     cp, never left
+Numerators        N1re, N1im, N2re, N2im                         19     sn
 Determinant       det                                            19     sd
 Fit               a                                              19     sa
 Feedback energy   EYY, the whole 48-bit sum                      19     se
-Magnitudes        the two CORDIC magnitudes                      16     sm
+Vector k          the CORDIC vector of gain k, after its turn    17     sk (s1, s2)
+Magnitudes        the two scaled CORDIC magnitudes               16     sm
 ================  =============================================  =====  ===================
 
 Normalization
 ~~~~~~~~~~~~~
 
-The nine sums are shifted right by one common count into 24-bit mantissas.
-With b the span of the nine sums, the count is c = max(0, b - 23), and each
-mantissa is the sum >> c. Sums whose span is below 23 are not shifted. The mantissas of R11, R22, R12_RE, R12_IM, P1_RE, P1_IM, P2_RE, P2_IM
-and EYY are written r11, r22, r12re, r12im, p1re, p1im, p2re, p2im and e
-below. A common count leaves the solution unchanged. The mantissas r11, r22
-and e are never negative.
+The sums are shifted right into 24-bit mantissas by two counts. With b the
+span of all nine sums, the common count is c = max(0, b - 23). R11, R22,
+R12_RE, R12_IM and EYY are shifted by c, to the mantissas r11, r22, r12re,
+r12im and e, each the sum >> c. With bp the span of the four correlations
+P1_RE, P1_IM, P2_RE and P2_IM alone, their count is cp = max(0, bp - 23), and
+they are shifted by cp, to the mantissas p1re, p1im, p2re and p2im, each the
+sum >> cp. Sums whose span is below 23 are not shifted, and cp is never
+larger than c. The mantissas r11, r22 and e are never negative.
+
+The reference sums R11 and R22 usually set c. Shifted by c, the
+correlations of a weak feedback signal would keep only a few mantissa bits,
+and their own count keeps them at full width. The solution scales with 2^(cp - c), which
+the quality exponent carries (see Fit and quality), and it cancels in the
+ratio and angles of the gains.
 
 Energy and singularity
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -229,8 +239,9 @@ G2 = (r11 p2 - conj(r12) p1) / det are formed exactly:
    N2re = r11 p2re - r12re p1re - r12im p1im
    N2im = r11 p2im - r12re p1im + r12im p1re
 
-The four numerators are normalized together to 18 bits with the shift sn,
-which gives n1re, n1im, n2re and n2im in [-2^18, 2^18). det is normalized to
+Each product is below 2^46 in magnitude, so the numerators are below 2^48.
+The four numerators are normalized together to 19 bits with the shift sn,
+which gives n1re, n1im, n2re and n2im in [-2^19, 2^19). det is normalized to
 19 bits with the shift sd, which gives D in [2^18, 2^19). Each gain component
 is then one division with 17 fraction bits:
 
@@ -239,8 +250,9 @@ is then one division with 17 fraction bits:
    g1re = div(n1re, D, 17)    g1im = div(n1im, D, 17)
    g2re = div(n2re, D, 17)    g2im = div(n2im, D, 17)
 
-Each lies in [-2^17, 2^17], and Gk = (gkre + j gkim) 2^(sn - sd - 17) up to
-the truncations.
+Each lies in [-2^18, 2^18], and the largest magnitude among the four is at
+least 2^16 unless all are zero. Up to the truncations,
+Gk = (gkre + j gkim) 2^(sn - sd - 17 + cp - c).
 
 Divider
 ~~~~~~~
@@ -255,7 +267,7 @@ bit is lost. The uses are listed in the table below.
 ==========  ===============  ==============  ===  =============  ===================
 Use         Dividend x       Divisor d       F    Quotient bits  Result
 ==========  ===============  ==============  ===  =============  ===================
-Gains       n1re to n2im     D               17   18             [-2^17, 2^17]
+Gains       n1re to n2im     D               17   19             [-2^18, 2^18]
 Quality     A_n              E_n             17   18             [2^16, 2^18)
 Targets     NOM M1, NOM M2   M1 + M2         9    25             [0, 2^25)
 ==========  ===============  ==============  ===  =============  ===================
@@ -278,14 +290,17 @@ from the gain components and the mantissas:
 A fit a <= 0 is not positive, and the block is refused for quality. The fit
 is normalized to 19 bits with the shift sa, which gives A_n, and the whole
 48-bit sum EYY, not its mantissa, is normalized to 19 bits with the shift se,
-which gives E_n in [2^18, 2^19). The quality exponent
+which gives E_n in [2^18, 2^19). The fit is formed from mantissas of the
+correlations, each scaled by 2^-cp, and from gains scaled by
+2^-(sn - sd - 17 + cp - c), so the quality exponent
 
 ::
 
-   t = c - 1 + sn - sd + sa - se
+   t = 2 cp - c - 1 + sn - sd + sa - se
 
 counts every shift, so that 2^16 Q = A_n 2^t / E_n, a signed integer. For a
-positive fit A_n lies in [2^18, 2^19) and A_n / E_n in (1/2, 2).
+positive fit A_n lies in [2^18, 2^19) and A_n / E_n in (1/2, 2). The
+products of the fit are below 2^42 in magnitude and a is below 2^44.
 
 The quality test compares two integers. X = Qmin E_n, with Qmin the 16-bit
 ``min_quality``, is exact. Y is A_n << min(t, 17) when t > 0 and
@@ -312,8 +327,11 @@ A vectoring CORDIC gives the magnitude and angle of (x, y) = (gkre, gkim) for
 each gain, G1 first. x and y are signed 20-bit words and z is an angle of 20
 fraction bits of a turn, taken modulo 2^20. A vector with x < 0 is first
 turned by half a turn: x and y are negated and z starts at 2^19. Otherwise z
-starts at 0. Then 18 iterations, i = 0 to 17, each form the new x, y and z
-from the old values:
+starts at 0. The turned vector is then normalized to 17 bits with its own
+shift sk, which puts x and y in [-2^17, 2^17), so a weak gain keeps as many
+bits in the iterations as a strong one. A zero vector has span 0 and stays
+zero. Then 18 iterations, i = 0 to 17, each form the new x, y and z from the
+old values:
 
 ::
 
@@ -334,15 +352,19 @@ i      T(i)      i      T(i)      i      T(i)
 5      5213      11     81        17     1
 =====  ========  =====  ========  =====  ========
 
-The magnitude is the final x, which carries the CORDIC gain of about 1.6468.
-The gain is not removed, because it is common to both magnitudes and only
-their ratio is used. The angle is the final z rounded to 16 bits, to nearest
+The final x, which lies in [0, 2^19), is scaled back by the normalizing
+shift to the magnitude xk, x << sk when sk >= 0 and x >> -sk when sk < 0.
+sk lies in [-17, 2], so xk is below 2^21. The magnitude carries the CORDIC
+gain of about 1.6468. The gain is not removed, because it is common to both
+magnitudes and only their ratio is used. The angle is the final z rounded to 16 bits, to nearest
 with ties up and modulo 2^16, W = ((z >> 4) + bit 3 of z) mod 2^16. A zero
 gain gives x = 0 and W = 0x4707, the rounded sum of the table.
 
-The two magnitudes are normalized together to 16 bits with the shift sm,
-which gives M1 and M2 in [0, 2^16), the larger of them in [2^15, 2^16), or
-both zero when both gains are zero. gain1_mag and gain2_mag report M1 and M2,
+The two magnitudes x1 and x2 are normalized together to 16 bits with the
+shift sm, which gives M1 and M2 in [0, 2^16), the larger of them in
+[2^15, 2^16), or both zero when both gains are zero. The larger magnitude is
+above 2^16, so sm is at least 1 and a magnitude that was shifted right by
+-sk is shifted right again. Mk is therefore exactly floor(x 2^(sk - sm)). gain1_mag and gain2_mag report M1 and M2,
 and gain1_angle and gain2_angle report W1 and W2.
 
 Targets

@@ -7,26 +7,31 @@ module hds_cal_cordic
   import hds_cal_pkg::*;
   import hds_cordic_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          solver_cordic_start,
-    input  logic signed [VectorWidth-1:0] solver_cordic_x,
-    input  logic signed [VectorWidth-1:0] solver_cordic_y,
-    output logic                          cordic_solver_done,
-    output logic        [VectorWidth-1:0] cordic_solver_magnitude,  // CORDIC gain included
-    output logic        [ PhaseWidth-1:0] cordic_solver_angle
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   solver_cordic_start,
+    input  logic signed [         VectorWidth-1:0] solver_cordic_x,
+    input  logic signed [         VectorWidth-1:0] solver_cordic_y,
+    output logic                                   cordic_solver_done,
+    output logic        [CordicMagnitudeWidth-1:0] cordic_solver_magnitude,  // CORDIC gain included
+    output logic        [          PhaseWidth-1:0] cordic_solver_angle
 );
 
-  // Inputs stay within +-2^17, so the magnitude with the CORDIC gain of
-  // 1.647 stays below 2^19 and the signed paths never wrap.
+  // The vector is turned into the right half plane and then normalized to
+  // +-2^17, so the magnitude with the CORDIC gain of 1.647 stays below 2^19
+  // and the signed paths never wrap. The magnitude is scaled back by the
+  // normalizing shift, so both gains keep one scale.
   localparam int unsigned StepCountWidth = 5;
+  localparam int unsigned VectorSpanWidth = 5;
   localparam int unsigned AngleRound = AngleWidth - PhaseWidth;
 
   typedef logic signed [VectorWidth-1:0] vector_t;
   typedef logic [AngleWidth-1:0] angle_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     CordicIdle,
+    CordicSpan,
+    CordicShift,
     CordicRun,
     CordicDone
   } cordic_state_e;
@@ -50,9 +55,15 @@ module hds_cal_cordic
       case (state_q)
         CordicIdle: begin
           if (solver_cordic_start) begin
-            state_q <= CordicRun;
+            state_q <= CordicSpan;
             step_q  <= '0;
           end
+        end
+        CordicSpan: begin
+          state_q <= CordicShift;
+        end
+        CordicShift: begin
+          state_q <= CordicRun;
         end
         CordicRun: begin
           step_q <= step_q + 1'b1;
@@ -69,6 +80,44 @@ module hds_cal_cordic
       endcase
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Normalization
+  // --------------------------------------------------------------------------
+  // Shift s = span - 17 of the turned vector, right when positive. x lies in
+  // [0, 2^18] and y in (-2^18, 2^18], so s runs from -17 to 2.
+  logic    [    VectorWidth-1:0] span_word;
+  logic    [VectorSpanWidth-1:0] span_bits;
+  logic                          left_q;
+  logic    [VectorSpanWidth-1:0] amount_q;
+  vector_t                       x_normal;
+  vector_t                       y_normal;
+
+  assign span_word = ($unsigned(
+      x_q
+  ) ^ {VectorWidth{x_q[VectorWidth-1]}}) | ($unsigned(
+      y_q
+  ) ^ {VectorWidth{y_q[VectorWidth-1]}});
+
+  always_comb begin
+    span_bits = '0;
+    for (int unsigned bit_index = 0; bit_index < VectorWidth; bit_index++) begin
+      if (span_word[bit_index]) begin
+        span_bits = VectorSpanWidth'(bit_index + 1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == CordicSpan) begin
+      left_q <= span_bits < VectorSpanWidth'(CordicNormWidth);
+      amount_q <= span_bits < VectorSpanWidth'(CordicNormWidth) ?
+          VectorSpanWidth'(CordicNormWidth) - span_bits : span_bits - VectorSpanWidth'(CordicNormWidth);
+    end
+  end
+
+  assign x_normal = left_q ? (x_q <<< amount_q) : (x_q >>> amount_q);
+  assign y_normal = left_q ? (y_q <<< amount_q) : (y_q >>> amount_q);
 
   // --------------------------------------------------------------------------
   // Rotations
@@ -104,6 +153,9 @@ module hds_cal_cordic
         y_q <= solver_cordic_y;
         z_q <= '0;
       end
+    end else if (state_q == CordicShift) begin
+      x_q <= x_normal;
+      y_q <= y_normal;
     end else if (state_q == CordicRun) begin
       if (toward_minus) begin
         x_q <= x_q + y_shifted;
@@ -120,8 +172,12 @@ module hds_cal_cordic
   // --------------------------------------------------------------------------
   // Results
   // --------------------------------------------------------------------------
-  assign cordic_solver_done      = (state_q == CordicDone);
-  assign cordic_solver_magnitude = $unsigned(x_q);
+  assign cordic_solver_done = (state_q == CordicDone);
+  // Magnitude scaled back, the other way from the normalizing shift
+  logic [CordicMagnitudeWidth-1:0] magnitude;
+
+  assign magnitude               = CordicMagnitudeWidth'($unsigned(x_q));
+  assign cordic_solver_magnitude = left_q ? (magnitude >> amount_q) : (magnitude << amount_q);
   assign cordic_solver_angle     = z_q[AngleWidth-1:AngleRound] + PhaseWidth'(z_q[AngleRound-1]);
 
 endmodule

@@ -18,7 +18,8 @@ module hds_cal_divider
 
   // The quotient is floor(|dividend| * 2^F / divisor) with the dividend's
   // sign. The caller keeps |dividend| * 2^F below divisor * 2^Q, and a
-  // negative dividend above -2^19, so the sign handling stays 20 bits wide.
+  // negative dividend at or above -2^19, so the sign handling stays 20 bits
+  // wide.
   localparam int unsigned NegateWidth = RemainderWidth;
   localparam int unsigned CountWidth = 5;
 

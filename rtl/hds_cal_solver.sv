@@ -207,6 +207,8 @@ module hds_cal_solver
   typedef logic [MagnitudeWidth-1:0] magnitude_t;
 
   word_t                             span_q;
+  word_t                             span_feedback_q;
+  word_t                             span_selected;
   logic       [       SpanWidth-1:0] span_bits;
   logic                              shift_left_q;
   magnitude_t                        shift_amount_q;
@@ -219,11 +221,14 @@ module hds_cal_solver
   logic                              exponent_above;
   logic                              exponent_add_q;
   logic                              exponent_subtract_q;
+  logic                              exponent_double_q;
+
+  assign span_selected = (word.mode == ModeClampFeedback) ? span_feedback_q : span_q;
 
   always_comb begin
     span_bits = '0;
     for (int unsigned bit_index = 0; bit_index < WordWidth; bit_index++) begin
-      if (span_q[bit_index]) begin
+      if (span_selected[bit_index]) begin
         span_bits = SpanWidth'(bit_index + 1);
       end
     end
@@ -244,27 +249,52 @@ module hds_cal_solver
   assign exponent_above = !exponent_relative[ExponentWidth-1] &&
       (|exponent_relative[ExponentWidth-2:6]);
 
+  // Feedback correlations P1 and P2 are sums 4 to 7
+  localparam int unsigned FeedbackFirst = 4;
+  localparam int unsigned FeedbackLast = 7;
+  localparam int unsigned QuadSize = 4;
+
   word_t sums_span;
+  word_t feedback_span;
+  word_t quad_span;
 
   always_comb begin
-    sums_span = '0;
+    sums_span     = '0;
+    feedback_span = '0;
     for (int unsigned index = 0; index < SumCount; index++) begin
       sums_span |= sources[32'(SourceSum)+index] ^
           {WordWidth{sources[32'(SourceSum)+index][WordWidth-1]}};
+      if (index >= FeedbackFirst && index <= FeedbackLast) begin
+        feedback_span |= sources[32'(SourceSum)+index] ^
+            {WordWidth{sources[32'(SourceSum)+index][WordWidth-1]}};
+      end
+    end
+  end
+
+  always_comb begin
+    quad_span = '0;
+    for (int unsigned index = 0; index < QuadSize; index++) begin
+      if (word.imm[index]) begin
+        quad_span |= registers_q[{word.dst[RegisterIndexWidth-1:2], 2'(index)}] ^
+            {WordWidth{registers_q[{word.dst[RegisterIndexWidth-1:2], 2'(index)}][WordWidth-1]}};
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (running && word.op == OpSpan) begin
       span_q <= (word.imm[0] ? '0 : span_q) | (operand_a ^ {WordWidth{operand_a[WordWidth-1]}});
+    end else if (running && word.op == OpSpanQuad) begin
+      span_q <= quad_span;
     end else if (running && word.op == OpSpanSums) begin
-      span_q <= sums_span;
+      span_q          <= sums_span;
+      span_feedback_q <= feedback_span;
     end
   end
 
   always_ff @(posedge clk) begin
     if (running && word.op == OpScale) begin
-      if (word.mode == ModeClampExponentAdd) begin
+      if (word.mode == ModeClampExponentSubtract || word.mode == ModeClampFeedback) begin
         shift_left_q   <= 1'b0;
         shift_amount_q <= scale_right[ShiftAmountWidth-1] ? '0 : magnitude_t'(scale_right);
       end else begin
@@ -295,16 +325,20 @@ module hds_cal_solver
     if (!rst_n) begin
       exponent_add_q      <= 1'b0;
       exponent_subtract_q <= 1'b0;
+      exponent_double_q   <= 1'b0;
     end else begin
-      exponent_add_q <= running && word.op == OpScale &&
-          (word.mode == ModeClampExponentAdd || word.mode == ModeExponentAdd);
-      exponent_subtract_q <= running && word.op == OpScale && word.mode == ModeExponentSubtract;
+      exponent_add_q <= running && word.op == OpScale && word.mode == ModeExponentAdd;
+      exponent_subtract_q <= running && word.op == OpScale &&
+          (word.mode == ModeExponentSubtract || word.mode == ModeClampExponentSubtract);
+      exponent_double_q <= running && word.op == OpScale && word.mode == ModeClampFeedback;
     end
   end
 
   always_ff @(posedge clk) begin
     if (cal_solver_start && idle) begin
       exponent_q <= -exponent_t'(1);
+    end else if (exponent_double_q) begin
+      exponent_q <= exponent_q + exponent_t'({shift_amount_q, 1'b0});
     end else if ((exponent_add_q && !shift_left_q) || (exponent_subtract_q && shift_left_q)) begin
       exponent_q <= exponent_q + exponent_t'(shift_amount_q);
     end else if (exponent_add_q || exponent_subtract_q) begin
@@ -453,13 +487,13 @@ module hds_cal_solver
   // ==========================================================================
   // Divider and CORDIC
   // ==========================================================================
-  logic                    divider_start;
-  logic                    divider_done;
-  word_t                   divider_quotient;
-  logic                    cordic_start;
-  logic                    cordic_done;
-  logic  [VectorWidth-1:0] cordic_magnitude;
-  logic  [ PhaseWidth-1:0] cordic_angle;
+  logic                             divider_start;
+  logic                             divider_done;
+  word_t                            divider_quotient;
+  logic                             cordic_start;
+  logic                             cordic_done;
+  logic  [CordicMagnitudeWidth-1:0] cordic_magnitude;
+  logic  [          PhaseWidth-1:0] cordic_angle;
 
   assign divider_start = running && word.op == OpDivide && step_q == '0;
   assign cordic_start  = running && word.op == OpCordic && step_q == '0;
@@ -543,7 +577,7 @@ module hds_cal_solver
       OpFinish, OpRefuse: begin
         op_done = 1'b0;
       end
-      OpSpan, OpSpanSums, OpScale, OpSetShift, OpMarkEmpty, OpFailNotPositive, OpFailNegative,
+      OpSpan, OpSpanSums, OpSpanQuad, OpScale, OpSetShift, OpMarkEmpty, OpFailNotPositive, OpFailNegative,
       OpQuality, OpFitZero: begin
         write_enable = 1'b0;
       end
