@@ -6,18 +6,20 @@
 // Widths of the solver's groups and operators
 // ----------------------------------------------------------------------------
 localparam int     SolverSumWidth        = 23;
-localparam int     SolverNumeratorWidth  = 18;
+localparam int     SolverCorrWidth       = 23;
+localparam int     SolverNumeratorWidth  = 19;
 localparam int     SolverDetWidth        = 19;
 localparam int     SolverFitWidth        = 19;
 localparam int     SolverEnergyWidth     = 19;
 localparam int     SolverMagWidth        = 16;
 localparam int     SolverGainFraction    = 17;
-localparam int     SolverGainBits        = 18;
+localparam int     SolverGainBits        = 19;
 localparam int     SolverQualityFraction = 17;
 localparam int     SolverQualityBits     = 18;
 localparam int     SolverTargetFraction  = 9;
 localparam int     SolverTargetBits      = 25;
 localparam int     SolverVectorWidth     = 20;
+localparam int     SolverVectorNorm      = 17;  // width of a CORDIC vector after its shift
 localparam int     SolverAngleWidth      = 20;
 localparam int     SolverCordicSteps     = 18;
 localparam int     SolverSingularShift   = 12;
@@ -89,10 +91,12 @@ class hds_cal_exact;
   // Intermediate values, for messages
   longint mant[NumSums];
   int     shift_sums;   // c
+  int     shift_corr;   // cp
   int     shift_num;    // sn
   int     shift_det;    // sd
   int     shift_fit;    // sa
   int     shift_energy; // se
+  int     shift_vector[2];  // s1, s2
   int     shift_mag;    // sm
   int     exponent;     // t
   bit     left_limited; // the quality test shifted by the limit, t > 17
@@ -105,7 +109,7 @@ class hds_cal_exact;
   longint fit_n;
   longint energy_n;
   longint quotient;
-  longint cordic_mag[2];
+  longint cordic_mag[2];     // scaled back, x1 and x2
   longint cordic_angle[2];
 
   // A value outside the range that the specification gives it
@@ -131,15 +135,16 @@ class hds_cal_exact;
     return x < 0 ? -result : result;
   endfunction
 
-  // Vectoring CORDIC: magnitude and 20-bit angle of (x, y)
+  // Vectoring CORDIC: scaled-back magnitude, 20-bit angle and shift of (x, y)
   function void vector(longint x_in, longint y_in, output longint magnitude,
-                       output longint angle);
+                       output longint angle, output int shift);
     longint x;
     longint y;
     longint z;
     longint x_next;
     longint y_next;
     longint limit;
+    longint group[$];
     limit = 64'sd1 <<< (SolverVectorWidth - 1);
     x = x_in;
     y = y_in;
@@ -149,6 +154,17 @@ class hds_cal_exact;
       y = -y;
       z = 64'sd1 <<< (SolverAngleWidth - 1);
     end
+
+    // Turned vector to 17 bits
+    group.push_back(x);
+    group.push_back(y);
+    shift = solver_span(group) - SolverVectorNorm;
+    x = solver_shift(x, shift);
+    y = solver_shift(y, shift);
+    range_check(shift >= -SolverVectorNorm && shift <= 2, "CORDIC shift outside [-17, 2]");
+    range_check(x >= -(64'sd1 <<< SolverVectorNorm) && x < (64'sd1 <<< SolverVectorNorm) &&
+                y >= -(64'sd1 <<< SolverVectorNorm) && y < (64'sd1 <<< SolverVectorNorm),
+                "normalized CORDIC vector outside 17 bits");
     for (int i = 0; i < SolverCordicSteps; i++) begin
       range_check(x >= -limit && x < limit && y >= -limit && y < limit,
                   $sformatf("CORDIC step %0d: vector outside 20 bits", i));
@@ -165,7 +181,10 @@ class hds_cal_exact;
       y = y_next;
     end
     range_check(x >= 0 && x < limit, "CORDIC magnitude outside [0, 2^19)");
-    magnitude = x;
+
+    // Scaled back by the vector's shift
+    magnitude = solver_shift(x, -shift);
+    range_check(magnitude >= 0 && magnitude < (64'sd1 <<< 21), "scaled magnitude not below 2^21");
     angle     = z & ((64'sd1 <<< SolverAngleWidth) - 1);
   endfunction
 
@@ -188,6 +207,7 @@ class hds_cal_exact;
     longint x_test;
     longint y_test;
     longint v;
+    longint largest;
     int     span;
     int     u;
     bit     quality_low;
@@ -205,12 +225,27 @@ class hds_cal_exact;
     exponent     = 0;
     left_limited = 1'b0;
 
-    // Sums into 24-bit mantissas, never shifted left
+    // Sums into 24-bit mantissas, never shifted left: the count c of all
+    // nine for the reference sums and EYY, the count cp of the correlations
     group.delete();
     foreach (sums[index]) group.push_back(sums[index]);
     span       = solver_span(group);
     shift_sums = span > SolverSumWidth ? span - SolverSumWidth : 0;
-    foreach (sums[index]) mant[index] = sums[index] >>> shift_sums;
+    group.delete();
+    group.push_back(sums[SumP1Re]);
+    group.push_back(sums[SumP1Im]);
+    group.push_back(sums[SumP2Re]);
+    group.push_back(sums[SumP2Im]);
+    span       = solver_span(group);
+    shift_corr = span > SolverCorrWidth ? span - SolverCorrWidth : 0;
+    range_check(shift_corr <= shift_sums, "correlation count cp above c");
+    foreach (sums[index]) begin
+      if (index == SumP1Re || index == SumP1Im || index == SumP2Re || index == SumP2Im) begin
+        mant[index] = sums[index] >>> shift_corr;
+      end else begin
+        mant[index] = sums[index] >>> shift_sums;
+      end
+    end
     r11   = mant[SumR11];
     r22   = mant[SumR22];
     r12re = mant[SumR12Re];
@@ -238,7 +273,11 @@ class hds_cal_exact;
     numerator[2] = r11 * p2re - r12re * p1re - r12im * p1im;
     numerator[3] = r11 * p2im - r12re * p1im + r12im * p1re;
     group.delete();
-    foreach (numerator[index]) group.push_back(numerator[index]);
+    foreach (numerator[index]) begin
+      range_check(numerator[index] > -(64'sd1 <<< 48) && numerator[index] < (64'sd1 <<< 48),
+                  "numerator not below 2^48");
+      group.push_back(numerator[index]);
+    end
     shift_num = solver_span(group) - SolverNumeratorWidth;
     foreach (numerator[index]) numerator_n[index] = solver_shift(numerator[index], shift_num);
     group.delete();
@@ -252,10 +291,19 @@ class hds_cal_exact;
     foreach (gain[index]) begin
       gain[index] = divide(numerator_n[index], det_n, SolverGainFraction, SolverGainBits,
                            $sformatf("gain component %0d", index));
+      range_check(gain[index] >= -(64'sd1 <<< 18) && gain[index] <= (64'sd1 <<< 18),
+                  "gain component outside [-2^18, 2^18]");
     end
+    largest = 0;
+    foreach (gain[index]) begin
+      if (gain[index] > largest) largest = gain[index];
+      if (-gain[index] > largest) largest = -gain[index];
+    end
+    range_check(largest == 0 || largest >= (64'sd1 <<< 16), "largest gain component below 2^16");
 
     // Fit, feedback energy and the quality exponent
     fit = gain[0] * p1re + gain[1] * p1im + gain[2] * p2re + gain[3] * p2im;
+    range_check(fit > -(64'sd1 <<< 44) && fit < (64'sd1 <<< 44), "fit not below 2^44");
     group.delete();
     group.push_back(fit);
     shift_fit = solver_span(group) - SolverFitWidth;
@@ -264,7 +312,8 @@ class hds_cal_exact;
     group.push_back(sums[SumEyy]);
     shift_energy = solver_span(group) - SolverEnergyWidth;
     energy_n     = solver_shift(sums[SumEyy], shift_energy);
-    exponent     = shift_sums - 1 + shift_num - shift_det + shift_fit - shift_energy;
+    exponent     = 2 * shift_corr - shift_sums - 1 + shift_num - shift_det + shift_fit -
+                   shift_energy;
 
     // Quality test on Y - X
     x_test = longint'(min_quality) * energy_n;
@@ -289,14 +338,16 @@ class hds_cal_exact;
     end
 
     // Magnitudes and angles, G1 first
-    vector(gain[0], gain[1], cordic_mag[0], cordic_angle[0]);
-    vector(gain[2], gain[3], cordic_mag[1], cordic_angle[1]);
+    vector(gain[0], gain[1], cordic_mag[0], cordic_angle[0], shift_vector[0]);
+    vector(gain[2], gain[3], cordic_mag[1], cordic_angle[1], shift_vector[1]);
     angle1 = round_angle(cordic_angle[0]);
     angle2 = round_angle(cordic_angle[1]);
     group.delete();
     group.push_back(cordic_mag[0]);
     group.push_back(cordic_mag[1]);
     shift_mag = solver_span(group) - SolverMagWidth;
+    range_check(shift_mag >= 1 || (cordic_mag[0] == 0 && cordic_mag[1] == 0),
+                "larger scaled magnitude not above 2^16");
     mag1 = int'(solver_shift(cordic_mag[0], shift_mag));
     mag2 = int'(solver_shift(cordic_mag[1], shift_mag));
 
@@ -317,9 +368,10 @@ class hds_cal_exact;
   endfunction
 
   function string describe();
-    return $sformatf("reason %0d quality %0d mags %0d %0d angles %0d %0d (c %0d sn %0d sd %0d sa %0d se %0d sm %0d t %0d, fit %0d, gains %0d %0d %0d %0d)",
-                     reason, quality, mag1, mag2, angle1, angle2, shift_sums, shift_num,
-                     shift_det, shift_fit, shift_energy, shift_mag, exponent, fit, gain[0],
-                     gain[1], gain[2], gain[3]);
+    return $sformatf("reason %0d quality %0d mags %0d %0d angles %0d %0d (c %0d cp %0d sn %0d sd %0d sa %0d se %0d s1 %0d s2 %0d sm %0d t %0d, fit %0d, gains %0d %0d %0d %0d)",
+                     reason, quality, mag1, mag2, angle1, angle2, shift_sums, shift_corr,
+                     shift_num, shift_det, shift_fit, shift_energy, shift_vector[0],
+                     shift_vector[1], shift_mag, exponent, fit, gain[0], gain[1], gain[2],
+                     gain[3]);
   endfunction
 endclass

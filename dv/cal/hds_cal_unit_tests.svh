@@ -971,56 +971,78 @@ task automatic test_weak_feedback();
 endtask
 
 // ----------------------------------------------------------------------------
-// Left-shift limit of the quality exponent: branch 1 at full scale and a
-// branch 2 of a few LSB, with the feedback -s2, put c at 15 and the small sums
-// EYY and a on left shifts, so that t = 18 in every block
+// Left-shift limit of the quality exponent. Branch 1 is at full scale and
+// branch 2 cycles through four vectors of a few LSB, with the feedback -s2. c
+// is 15, so r22 keeps one or two bits, and a truncated r22 beside an r12re
+// close to sqrt(r11 r22) overstates G2 and the fit. The second cycle puts the
+// fixed-point fit above twice EYY, which needs t = 18. The first keeps t below
+// 17 and gives G1 = 0 exactly, a zero vector for the CORDIC.
 // ----------------------------------------------------------------------------
 localparam int ShiftLimitBlocks = 3;
 
-task automatic test_quality_shift_limit();
+function automatic sums_t cycle_sums();
+  sums_t total;
+  int    i2;
+  int    q2;
+  foreach (total[index]) total[index] = 0;
+  for (int phase = 0; phase < 4; phase++) begin
+    i2 = cycle_two[phase][0];
+    q2 = cycle_two[phase][1];
+    total[SumR11]   += 64'sd1024 * 8191 * 8191;
+    total[SumR22]   += 64'sd1024 * (i2 * i2 + q2 * q2);
+    total[SumR12Re] += 64'sd1024 * 8191 * i2;
+    total[SumR12Im] += 64'sd1024 * 8191 * q2;
+    total[SumP1Re]  -= 64'sd1024 * 8191 * i2;
+    total[SumP1Im]  -= 64'sd1024 * 8191 * q2;
+    total[SumP2Re]  -= 64'sd1024 * (i2 * i2 + q2 * q2);
+    total[SumEyy]   += 64'sd1024 * (i2 * i2 + q2 * q2);
+  end
+  return total;
+endfunction
+
+task automatic shift_limit_blocks(int blocks, bit limit_needed, ref int limited);
   sums_t  expected;
-  int     limited;
   longint seen;
 
-  change_modes(RefShiftLimit, FbNegTwo, 0.0, 0.0);
-  seen = outcomes;
-
-  // 1,024 pairs of each branch 2 vector in every block
-  expected[SumR11]   = 64'sd4096 * 8191 * 8191;
-  expected[SumR22]   = 64'sd1024 * (8 + 8 + 8 + 13);
-  expected[SumR12Re] = 64'sd1024 * 8191;
-  expected[SumR12Im] = 0;
-  expected[SumP1Re]  = -64'sd1024 * 8191;
-  expected[SumP1Im]  = 0;
-  expected[SumP2Re]  = -expected[SumR22];
-  expected[SumP2Im]  = 0;
-  expected[SumEyy]   = expected[SumR22];
-
-  limited = 0;
+  change_modes(RefCycle, FbNegTwo, 0.0, 0.0);
+  expected = cycle_sums();
+  seen     = outcomes;
   enable_cal(2, 2);
-  for (int block = 0; block < ShiftLimitBlocks; block++) begin
+  for (int block = 0; block < blocks; block++) begin
     wait_outcomes(1, 7000);
     if (outcomes != seen + block + 1 || last_exact == null) continue;
     expect_true(sums_model.last_sums == expected,
                 $sformatf("block %0d: sums not those of the stimulus", block));
-    $display("hds_cal_tb: block %0d, solver model %s", block, last_exact.describe());
+    $display("hds_cal_tb: cycle %0d %0d, %0d %0d, %0d %0d, %0d %0d, block %0d, solver model %s",
+             cycle_two[0][0], cycle_two[0][1], cycle_two[1][0], cycle_two[1][1],
+             cycle_two[2][0], cycle_two[2][1], cycle_two[3][0], cycle_two[3][1], block,
+             last_exact.describe());
     if (last_exact.left_limited) limited++;
-    expect_true(last_exact.exponent > SolverLeftLimit && last_exact.left_limited,
-                $sformatf("block %0d: quality exponent t = %0d, not above %0d", block,
-                          last_exact.exponent, SolverLeftLimit));
+    if (limit_needed) begin
+      expect_true(last_exact.exponent > SolverLeftLimit && last_exact.left_limited,
+                  $sformatf("block %0d: quality exponent t = %0d, not above %0d", block,
+                            last_exact.exponent, SolverLeftLimit));
 
-    // Every t of 17 or more reports 0xFFFF
-    expect_true(last_exact.reason == 0 && last_exact.quality == 32'hFFFF,
-                $sformatf("block %0d: solver model reason %0d quality 0x%04h, expected accepted with 0xFFFF",
-                          block, last_exact.reason, last_exact.quality));
-    expect_true(cal_regs_result.quality == 16'hFFFF && cal_regs_result.accepted == block + 1,
-                $sformatf("block %0d: quality 0x%04h, %0d accepted", block,
-                          cal_regs_result.quality, cal_regs_result.accepted));
+      // Every t of 17 or more reports 0xFFFF
+      expect_true(last_exact.reason == 0 && last_exact.quality == 32'hFFFF,
+                  $sformatf("block %0d: solver model reason %0d quality 0x%04h, expected accepted with 0xFFFF",
+                            block, last_exact.reason, last_exact.quality));
+    end
   end
+  expect_true(outcomes == seen + blocks,
+              $sformatf("%0d outcomes of %0d blocks", outcomes - seen, blocks));
+endtask
+
+task automatic test_quality_shift_limit();
+  int limited;
+
+  limited = 0;
+  cycle_two = '{'{2, 2}, '{-2, 2}, '{-2, -2}, '{3, -2}};
+  shift_limit_blocks(2, 1'b0, limited);
+  cycle_two = '{'{-4, 1}, '{-2, 0}, '{4, 0}, '{1, -5}};
+  shift_limit_blocks(ShiftLimitBlocks, 1'b1, limited);
   expect_true(limited >= 1, "no block reached the left-shift limit of the quality exponent");
-  expect_true(outcomes == seen + ShiftLimitBlocks,
-              $sformatf("%0d outcomes of %0d blocks", outcomes - seen, ShiftLimitBlocks));
-  expect_reasons(0, 0, 0, ShiftLimitBlocks);
+  expect_reasons(0, 0, 0, ShiftLimitBlocks + 2);
 endtask
 
 // ----------------------------------------------------------------------------

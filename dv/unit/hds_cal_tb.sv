@@ -29,7 +29,7 @@ module hds_cal_tb;
     RefNearSingular,  // s2 close to a fixed rotation of s1
     RefPeriodic,   // one stored period of 4,096 phase pairs
     RefRepeated,   // phase pairs as RefPhases, each held from an even edge to the next
-    RefShiftLimit  // branch 1 at full scale, branch 2 a cycle of four vectors of 2 to 3 LSB
+    RefCycle       // branch 1 at full scale, branch 2 the four small vectors of cycle_two
   } ref_mode_e;
 
   typedef enum int {
@@ -110,6 +110,7 @@ module hds_cal_tb;
   hds_cal_plant plant;
   real          constant_turns;
   real          near_angle;
+  int           cycle_two[4][2];   // i2 and q2 of RefCycle, by edge modulo 4
 
   // Stored period for fixed targets
   ref_word_t    period_ref[BlockPairs];
@@ -352,28 +353,12 @@ module hds_cal_tb;
       RefPeriodic: begin
         word = period_ref[int'(n % longint'(BlockPairs))];
       end
-      RefShiftLimit: begin
+      RefCycle: begin
         word.valid = 1'b1;
         word.i1    = to14(8191);
         word.q1    = '0;
-        case (int'(n % 4))
-          0: begin
-            word.i2 = to14(2);
-            word.q2 = to14(2);
-          end
-          1: begin
-            word.i2 = to14(-2);
-            word.q2 = to14(2);
-          end
-          2: begin
-            word.i2 = to14(-2);
-            word.q2 = to14(-2);
-          end
-          default: begin
-            word.i2 = to14(3);
-            word.q2 = to14(-2);
-          end
-        endcase
+        word.i2    = to14(cycle_two[int'(n % 4)][0]);
+        word.q2    = to14(cycle_two[int'(n % 4)][1]);
       end
       default: begin
         word = phase_word(stimulus_rng.uniform(), stimulus_rng.uniform());
