@@ -29,7 +29,7 @@ given with its fields.
 Address  Name             Access  Reset         Content
 =======  ===============  ======  ============  ===============================================
 0x000    ID               RO      0x4844_5343   Block identifier, "HDSC" in ASCII
-0x004    VERSION          RO      0x0001_0000   Major version in 31:16, minor in 15:0
+0x004    VERSION          RO      0x0001_0000   Major version in 31:16, minor in 15:0 (1.0)
 0x008    BUILD            RO      0x0000_7703   Build parameters and latency
 0x010    CTRL             RW      0x0000_0000   Enable, calibration enable, arm, disarm
 0x014    STATUS           W1C     0x0000_0000   Sticky status

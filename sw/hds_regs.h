@@ -64,7 +64,7 @@
  * Reset values (default build)
  * ---------------------------------------------------------------------------- */
 #define HDS_ID_VALUE            0x48445343u
-#define HDS_VERSION_VALUE       0x00010000u
+#define HDS_VERSION_VALUE       0x00010000u  /* release 1.0 */
 #define HDS_BUILD_DEFAULT       0x00007703u
 #define HDS_BUILD_PHASE_ONLY    0x00006400u
 #define HDS_BANK_STATUS_RESET   0x00000020u

@@ -4,7 +4,8 @@ Honeydew-SCS is a signal component separator for an outphasing transmitter,
 written in SystemVerilog for IHP SG13G2 at 80 MHz. It turns one 16-bit complex
 stream at 80 MS/s into two constant-envelope branch signals, corrects branch
 gain and phase mismatch per sample from a double-buffered coefficient bank, and
-calibrates that mismatch from an observation receiver.
+calibrates that mismatch from an observation receiver. This is release 1.0,
+which the VERSION register reports as 0x0001_0000 (major 1, minor 0).
 
 ```
  s_axis ─► hds_in ─► hds_polar ─► hds_arg ─► hds_asin ─► hds_combine ─► out_phase1/2
@@ -45,18 +46,23 @@ calibrates that mismatch from an observation receiver.
 ## Running
 
 ```
-make lint    # Verilator -Wall and slang on both builds
-make elab    # structural elaboration: no latch, loop, undriven or multiply driven net
-make test    # unit and top-level regression, prints "N passed, N failed"
-make mutants # planted one-line faults, each against the test that must catch it
-make formal  # SymbiYosys proofs of the banks, the input stage and the update handshake
+make lint     # Verilator -Wall and slang on both builds
+make elab     # structural elaboration: no latch, loop, undriven or multiply driven net
+make test     # unit and top-level regression, prints "N passed, N failed"
+make mutants  # planted one-line faults, each against the test that must catch it
+make formal   # SymbiYosys proofs of the banks, the input stage, the update and the counters
 make coverage # line, branch and cover point coverage under Verilator
-make synth   # synthesis of the default build at the slow corner, 80 MHz
+make synth    # synthesis of both builds at the slow corner, 80 MHz
+make pnr      # layout of the default build at the slow and fast corners
+make equiv    # equivalence of the routed netlist of make pnr and the RTL
+make gate     # netlist runs: phase_matched and a start from X
 ```
 
 `make test` is the test command. `.ci/run` runs lint, elab, mutants, formal,
-coverage and test. The tools
-behind each step and their commands are described in `tools/README.rst`.
+coverage and test. `make synth`, `make pnr`, `make equiv` and `make gate` run
+outside CI and need the IHP SG13G2 kit (`PDK_ROOT`) and the OpenROAD flow
+scripts (`FLOW_HOME`). The tools behind each step and their commands are
+described in `tools/README.rst`.
 
 ## Documents
 
@@ -71,7 +77,10 @@ The documents in `doc/` are reStructuredText:
 ## Measured results
 
 Every figure below was measured on this tree by the make target named with it.
-The targets are those of the statement of work.
+The targets are those of the statement of work. Release 1.0 passes `make pnr`:
+the default build is laid out whole, every net is routed, the router reports
+no DRC violation, and setup and hold slack are positive at the slow and the
+fast corner at 80 MHz.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -82,53 +91,70 @@ The targets are those of the statement of work.
 | Recombination after calibration | -60 dB, -70 dB | -81.8 dB EVM, -89.4 dB adjacent | `make test` (cal_recombine) |
 | Cartesian amplitude | within 0.01 dB | -0.0007 to +0.0008 dB | `make test` (invariants) |
 | Latency, default and phase-only build | at most 128 | 119 and 100, equal to the BUILD register | `make test` (smoke) |
-| Line coverage of the RTL, after exclusions | 90 % | 99.5 % (1454 of 1461) | `make coverage` |
-| Branch coverage of the RTL, after exclusions | 90 % | 99.3 % (564 of 568) | `make coverage` |
+| Line coverage of the RTL, after exclusions | 90 % | 100.0 % (1573 of 1573) | `make coverage` |
+| Branch coverage of the RTL, after exclusions | 90 % | 100.0 % (610 of 610) | `make coverage` |
 | Cover points of the test plan with a hit | all | 53 of 53 | `make coverage` |
-| Worst setup slack at 80 MHz, slow corner, synthesis estimate of the layout | not negative | +0.04 ns | `make synth` |
-| Worst setup slack of the netlist before any repair (ideal clock, wires by fan-out) | | -2.62 ns | `make synth` |
-| Cells, area (cells and the two SRAM macros) | | 136,654 cells, 2.40 mm² | `make synth` |
+| Mutants caught | 30, at most two waived | 32 of 32, none waived | `make mutants` |
+| Synthesis, default build: cells, area (cells and the two SRAM macros) | | 144,140 cells, 2.51 mm² | `make synth` |
+| Synthesis, phase-only build: cells, area | | 85,248 cells, 1.45 mm² | `make synth` |
+| Worst setup slack at 80 MHz, slow corner, synthesis estimate of the layout, default and phase-only | not negative | +1.15 ns and +1.35 ns | `make synth` |
+| Worst setup slack of the default netlist before any repair (ideal clock, wires by fan-out) | | -1.61 ns (hds_in gain multiply) | `make synth` |
+| Layout: cells (without fill), area of cells and macros | | 182,284 cells, 3.02 mm² | `make pnr` |
+| Layout: core area, utilization | | 5.57 mm², 54.1 % | `make pnr` |
+| Worst setup slack, slow corner (1.08 V) and fast corner (1.32 V) | not negative | +3.21 ns and +6.29 ns | `make pnr` |
+| Worst hold slack, slow and fast corner | not negative | +0.54 ns and +0.12 ns | `make pnr` |
+| Router DRC violations, unrouted nets, ports without a minimum and a maximum delay | 0 | 0, 0, 0 | `make pnr` |
+| Equivalence of the routed netlist and the RTL | proved | equivalent (both checks exit 0) | `make equiv` |
+| phase_matched on the synthesized netlist with the kit's cell models | pass | pass, 1.34 LSB max, 0.43 LSB RMS | `make gate` |
+| Control outputs known after reset from X, 400 cycles | all | all six, 2,448 checks | `make gate` |
 
 Area by unit from `make synth`, in the default build:
 
 | Unit | Cells | Area (µm²) |
 |---|---|---|
-| hds_in | 2,746 | 34,761 |
-| hds_polar | 10,168 | 189,767 |
-| hds_arg | 36,320 | 561,993 |
-| hds_asin | 26,041 | 507,903 |
-| hds_combine | 12,211 | 228,872 |
-| hds_cal (with the SRAM macros) | 41,174 | 766,449 |
-| hds_regs | 7,979 | 109,635 |
+| hds_in | 2,740 | 34,775 |
+| hds_polar | 10,164 | 189,652 |
+| hds_arg | 38,895 | 606,962 |
+| hds_asin | 26,222 | 515,656 |
+| hds_combine | 12,163 | 228,265 |
+| hds_cal (with the SRAM macros) | 45,936 | 823,294 |
+| hds_regs | 7,995 | 112,365 |
 
-`make test` runs 108 regression lines: the unit benches of hds_arg, hds_asin
-and hds_cal, the top-level tests of both builds under the simulator, and a
-subset under Verilator, including runs from a random initial state.
+The layout adds hold buffers, clock tree and the split tie cells to the
+synthesized netlist. `make test` runs 118 regression lines: the unit benches
+of hds_arg, hds_asin and hds_cal, the top-level tests of both builds under the
+simulator, and a subset under Verilator, including runs from a random initial
+state.
 
 ## Verification
 
 The testbench is class-based SystemVerilog with a scoreboard that predicts
 every output slot from a bit-exact C model of the specification, bounded by a
 real-valued model, and runs under the simulator and under Verilator. The hds_arg,
-hds_asin and hds_cal units have benches of their own. NumPy scripts recompute
-the phase accuracy, the recombination EVM and the adjacent-channel error from
-the dumped outputs. Bound checkers carry the concurrent assertions of every
-unit.
+hds_asin and hds_cal units have benches of their own. The calibration solver
+has a bit-exact model of its own, written from the calibration section, and
+the hds_cal and top-level benches compare every reported result, both
+counters and every bank value that calibration writes exactly, with the
+accuracy table checked against a double-precision solve. NumPy scripts
+recompute the phase accuracy, the recombination EVM and the adjacent-channel
+error from the dumped outputs. Bound checkers carry the concurrent assertions
+of every unit, and every failed assertion counts in the bench's result line.
 
-`make mutants` applies 30 deliberate one-line faults (`dv/mutants/mutants.tsv`)
-to copies of the RTL, each against its test: 29 are caught and one, M32, is
-waived with its reason in `dv/mutants/waivers.tsv`.
+`make mutants` applies 32 deliberate one-line faults
+(`dv/mutants/mutants.tsv`) to copies of the RTL, each against its test. All
+are caught, and none is waived.
 
-`make formal` proves with SymbiYosys (k-induction, induction length 4 to 6)
+`make formal` proves with SymbiYosys (k-induction, induction length 3 to 6)
 that the active copy of a bank is never written, that a swapped copy keeps its
 contents until its reload at L + 1 edges after the swap, that swaps, the armed
 state and MISSED follow the frame-strobe table and the commit, that every APB
 write to a shadow lands once and a held write waits at most L + 2 cycles, that
 every calibration update commits exactly once, that `irq` is the OR of the
-enabled status bits, and that hds_in neither drops nor duplicates a beat. The
-hds_regs proofs run at the shipped latencies 119 and 100 and at 6. Cover tasks
-reach every event and both wait bounds. Every property also runs as a
-concurrent assertion in simulation.
+enabled status bits, that hds_in neither drops nor duplicates a beat, and that
+the accepted and refused counters each count exactly one per event, modulo
+2^16. The hds_regs proofs run at the shipped latencies 119 and 100 and at 6.
+Cover tasks reach every event and both wait bounds. Every property also runs
+as a concurrent assertion in simulation.
 
 `make coverage` builds the benches with Verilator's line and user coverage,
 runs the whole regression list on them and reports the RTL's line and branch
@@ -136,32 +162,39 @@ coverage by unit, after the exclusions in `dv/coverage/exclusions.tsv`, each
 with its reason. It fails below 90 % or when a cover point of the test plan
 (`dv/coverage/cover_points.tsv`) has no hit.
 
+`make equiv` proves the routed netlist equal to the RTL in two checks, the
+synthesized netlist against the RTL and the routed netlist against the
+synthesized one, with the SRAM macros compared at their pins. `make gate` runs
+phase_matched on the synthesized netlist with the kit's cell models, and
+starts the same netlist from X to check that `s_axis_tready`,
+`fb_axis_tready`, `pready`, `pslverr`, `out_valid` and `irq` are known on
+every cycle after reset.
+
 ## Known issues
 
-- No layout has been run. `make pnr` does not exist yet, so routing, hold
-  timing, the fast corner, the equivalence check of the routed netlist and the
-  gate-level test are not done. Timing at 80 MHz rests on the synthesis
-  estimate, which the netlist timed before repair does not confirm.
-- Synthesis leaves one tie-high net driving about 19,800 pins, above the
-  kit's fan-out and load limits. The layout must split it.
-- Mutant M32, a rounding fault in hds_cal's vectoring CORDIC, is waived. It
-  moves a reported gain angle by 2 LSB in half the blocks, and the calibration
-  section bounds the angles only to 2 LSB, so it shows only where the CORDIC's
-  own error adds to it. No test reached such a block.
-- A few stages hold a carry chain of 21 or 22 bits, one or two bits past the
-  stage rule: the Newton subtract and the square-root remainder in hds_arg, and
-  the arcsine compare, angle update and output in hds_asin. Synthesis meets the
-  clock on them.
 - In hds_cal the divider's set-up cycle holds a negate in front of wide shifts,
   and the sequential CORDIC shifts x and y by a variable amount in front of its
-  adds.
+  adds. This is hds_cal's longest path before repair, and the layout meets the
+  clock on it.
+- The calibration section's accuracy table is not met when the two reference
+  sums differ by about 60 dB or more, so that r22 keeps one or two bits after
+  the common shift. A unit-bench probe with branch 2 about 67 dB below branch 1
+  reported gain2_angle 3 LSB from the double-precision solve and a gain ratio
+  2.8e-4 off. The block's own branch outputs have equal amplitudes, so only the
+  unit bench can present such sums, and no regression line does. Above about
+  18 dB between the two gains, the rounding of the weaker 16-bit magnitude
+  alone reaches the 2^-12 ratio bound.
 - The clamp of the arcsine argument to 741,455 in hds_arg has not been reached
   by any test input.
-- The wrap of the 16-bit accepted and refused counters is not tested.
-- In hds_cal three arms are never reached and are believed unreachable, but
-  are not excluded from coverage: the left-shift limit of the quality
-  exponent, the quality of a negative fit, and the saturation of a rounded
-  amplitude state. The default arm of the solver's operation case is reached
-  only from the power-up value of its unreset operation word.
-- The hds_cal unit bench does not run from a random initial state (the
-  top-level tests do).
+- The default arm of the solver's operation case is reached only from the
+  power-up value of its unreset operation word.
+- The wrap of the 16-bit accepted and refused counters is proved in
+  `make formal` and not simulated, because it takes 65,536 blocks.
+- Under the simulator, an assertion that does not report through the checkers'
+  failure count would not turn the result line to FAIL. The run still fails,
+  because the simulator then exits non-zero. Under Verilator the bench also
+  counts the simulator's own errors.
+- The routed netlist is proved equal to the RTL through the synthesized
+  netlist. A single check of the routed netlist against the RTL ended without
+  an answer after 25 minutes, because the layout renames the registers.
+- The phase-only build is synthesized and timed but not laid out.
