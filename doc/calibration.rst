@@ -184,7 +184,7 @@ groups in the table below.
 ================  =============================================  =====  ===================
 Group             Values                                         w      Shift
 ================  =============================================  =====  ===================
-Sums              all nine, applied to R11, R22, R12, EYY        23     c, never left
+References        R11, R22, R12_RE, R12_IM                       23     c, never left
 Correlations      P1_RE, P1_IM, P2_RE, P2_IM, 48 bits            23     cp, never left
 Numerators        N1re, N1im, N2re, N2im                         19     sn
 Determinant       det                                            19     sd
@@ -198,25 +198,27 @@ Normalization
 ~~~~~~~~~~~~~
 
 The sums are shifted right into 24-bit mantissas by two counts. With b the
-span of all nine sums, the common count is c = max(0, b - 23). R11, R22,
-R12_RE, R12_IM and EYY are shifted by c, to the mantissas r11, r22, r12re,
-r12im and e, each the sum >> c. With bp the span of the four correlations
-P1_RE, P1_IM, P2_RE and P2_IM alone, their count is cp = max(0, bp - 23), and
-they are shifted by cp, to the mantissas p1re, p1im, p2re and p2im, each the
-sum >> cp. Sums whose span is below 23 are not shifted, and cp is never
-larger than c. The mantissas r11, r22 and e are never negative.
+span of the four reference sums R11, R22, R12_RE and R12_IM, the common count
+is c = max(0, b - 23), and they are shifted by c, to the mantissas r11, r22,
+r12re and r12im, each the sum >> c. With bp the span of the four correlations
+P1_RE, P1_IM, P2_RE and P2_IM, their count is cp = max(0, bp - 23), and they
+are shifted by cp, to the mantissas p1re, p1im, p2re and p2im, each the
+sum >> cp. Sums whose span is below 23 are not shifted. The mantissas r11 and
+r22 are never negative. EYY takes no part in either span and is not shifted
+to a mantissa. The energy test and the quality use the whole 48-bit sum.
 
-The reference sums R11 and R22 usually set c. Shifted by c, the
-correlations of a weak feedback signal would keep only a few mantissa bits,
-and their own count keeps them at full width. The solution scales with 2^(cp - c), which
-the quality exponent carries (see Fit and quality), and it cancels in the
-ratio and angles of the gains.
+R11 or R22 sets c, because abs(R12) never exceeds the larger of the two. The
+correlations have their own count, so they keep full-width mantissas whether
+the feedback signal is weaker or stronger than the references, and cp can be
+smaller or larger than c. The solution scales with 2^(cp - c), which the
+quality exponent carries (see Fit and quality), and it cancels in the ratio
+and angles of the gains.
 
 Energy and singularity
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The energy test refuses the block when r11 = 0, r22 = 0 or e = 0. The
-determinant
+The energy test refuses the block when r11 = 0, r22 = 0 or EYY = 0, with
+EYY the whole 48-bit sum. The determinant
 
 ::
 
@@ -279,9 +281,9 @@ The fit quality is Q = Re(conj(G1) P1 + conj(G2) P2) / Eyy, which is
 1 - Eres / Eyy with the residual energy
 Eres = Eyy - Re(conj(G1) P1 + conj(G2) P2). The unit compares Eres against
 (1 - Qmin) Eyy by a multiplication, without a division, and reports Q
-through the divider. Q is formed with the whole sum Eyy rather than its
-mantissa, so a weak feedback signal keeps its precision. The fit is formed
-from the gain components and the mantissas:
+through the divider. Q is formed with the whole sum Eyy, so a weak feedback
+signal keeps its precision. The fit is formed from the gain components and the
+mantissas:
 
 ::
 
@@ -289,10 +291,10 @@ from the gain components and the mantissas:
 
 A fit a <= 0 is not positive, and the block is refused for quality. The fit
 is normalized to 19 bits with the shift sa, which gives A_n, and the whole
-48-bit sum EYY, not its mantissa, is normalized to 19 bits with the shift se,
-which gives E_n in [2^18, 2^19). The fit is formed from mantissas of the
-correlations, each scaled by 2^-cp, and from gains scaled by
-2^-(sn - sd - 17 + cp - c), so the quality exponent
+48-bit sum EYY is normalized to 19 bits with the shift se, which gives E_n in
+[2^18, 2^19). The fit is formed from mantissas of the correlations, each
+scaled by 2^-cp, and from gains scaled by 2^-(sn - sd - 17 + cp - c), so the
+quality exponent
 
 ::
 
@@ -392,7 +394,7 @@ on Y - X and the test of a positive fit is refused once, for quality.
 ============  ======================  ==========================================================
 Order         Reason                  Refused when
 ============  ======================  ==========================================================
-1             RefuseEnergy (3)        r11 = 0, r22 = 0 or e = 0
+1             RefuseEnergy (3)        r11 = 0, r22 = 0 or EYY = 0
 2             RefuseSingular (2)      4096 det <= r11 r22
 3             RefuseQuality (1)       a <= 0, or floor(A_n 2^t) < Qmin E_n
 ============  ======================  ==========================================================
@@ -603,6 +605,6 @@ Update taken                           first edge with valid and ready
 
 Each outcome has one edge, fixed by the solver's sequence and independent of
 the block's values. An energy refusal leaves at f + 54 whichever of r11, r22
-and e is zero, and a block whose fit is not positive is refused at f + 391
+and EYY is zero, and a block whose fit is not positive is refused at f + 391
 like any other quality refusal. All four edges stay well inside the
 specification's limit of f + 1008.

@@ -119,7 +119,7 @@ package hds_cal_pkg;
 
   typedef enum logic [4:0] {
     OpSpan,              // span |= magnitude bits of a, restarted by imm
-    OpSpanSums,          // span = magnitude bits of the nine block sums, and of P1, P2
+    OpSpanSums,          // span = magnitude bits of R11, R22, R12, and of P1, P2
     OpSpanQuad,          // span = magnitude bits of the registers of dst's quad in mask imm
     OpScale,             // shift = span bits - imm, with the mode's exponent rule
     OpSetShift,          // shift = imm, or imm - exponent
@@ -173,7 +173,6 @@ package hds_cal_pkg;
   localparam register_t P1Im = 4'd5;
   localparam register_t P2Re = 4'd6;
   localparam register_t P2Im = 4'd7;
-  localparam register_t Eyy = 4'd8;
   localparam register_t T0 = 4'd9;
   localparam register_t T1 = 4'd10;
   localparam register_t T2 = 4'd11;
@@ -188,9 +187,9 @@ package hds_cal_pkg;
   localparam source_t SourceNominal = 5'd26;
 
   // Program labels
-  localparam immediate_t PcFinish = 8'd81;
-  localparam immediate_t PcRefuseEnergy = 8'd82;
-  localparam immediate_t PcRefuseSingular = 8'd83;
+  localparam immediate_t PcFinish = 8'd80;
+  localparam immediate_t PcRefuseEnergy = 8'd81;
+  localparam immediate_t PcRefuseSingular = 8'd82;
 
   // Outcome edges after the edge that starts the solve. The sequence is
   // shorter on every path, and an outcome waits for its edge, so the timing
@@ -286,121 +285,120 @@ package hds_cal_pkg;
   function automatic micro_op_t program_word(input pc_t pc);
     micro_op_t micro_op;
     case (pc)
-      // Reference sums and Eyy into 24-bit mantissas by the common shift c
+      // Reference sums into 24-bit mantissas by the common shift c
       7'd0: micro_op = control(OpSpanSums, '0, '0);
       7'd1: micro_op = scale(immediate_t'(MantissaWidth - 1), ModeClampExponentSubtract);
       7'd2: micro_op = shift(R11, sum_source(4'd0));
       7'd3: micro_op = shift(R22, sum_source(4'd1));
       7'd4: micro_op = shift(R12Re, sum_source(4'd2));
       7'd5: micro_op = shift(R12Im, sum_source(4'd3));
-      7'd6: micro_op = shift(Eyy, sum_source(4'd8));
 
-      // Energies. All three are tested before the one exit, so an energy
-      // refusal leaves at the same edge whichever sum is zero.
-      7'd7: micro_op = control(OpMarkEmpty, reg_source(R11), '0);
-      7'd8: micro_op = control(OpMarkEmpty, reg_source(R22), '0);
-      7'd9: micro_op = control(OpJumpEmpty, reg_source(Eyy), PcRefuseEnergy);
+      // Energies, Eyy as the whole sum. All three are tested before the one
+      // exit, so an energy refusal leaves at the same edge whichever is zero.
+      7'd6: micro_op = control(OpMarkEmpty, reg_source(R11), '0);
+      7'd7: micro_op = control(OpMarkEmpty, reg_source(R22), '0);
+      7'd8: micro_op = control(OpJumpEmpty, sum_source(4'd8), PcRefuseEnergy);
 
       // Feedback correlations into 24-bit mantissas by their own shift cp
-      7'd10: micro_op = scale(immediate_t'(MantissaWidth - 1), ModeClampFeedback);
-      7'd11: micro_op = shift(P1Re, sum_source(4'd4));
-      7'd12: micro_op = shift(P1Im, sum_source(4'd5));
-      7'd13: micro_op = shift(P2Re, sum_source(4'd6));
-      7'd14: micro_op = shift(P2Im, sum_source(4'd7));
+      7'd9: micro_op = scale(immediate_t'(MantissaWidth - 1), ModeClampFeedback);
+      7'd10: micro_op = shift(P1Re, sum_source(4'd4));
+      7'd11: micro_op = shift(P1Im, sum_source(4'd5));
+      7'd12: micro_op = shift(P2Re, sum_source(4'd6));
+      7'd13: micro_op = shift(P2Im, sum_source(4'd7));
 
       // det = r11 r22 - |r12|^2 in T1, refused unless det > floor(r11 r22 / 4096)
-      7'd15: micro_op = binary(OpMultiply, T0, reg_source(R11), reg_source(R22));
-      7'd16: micro_op = multiply_subtract(T1, T0, R12Re, R12Re);
-      7'd17: micro_op = multiply_subtract(T1, T1, R12Im, R12Im);
-      7'd18: micro_op = set_shift(8'd12, ModeNone);
-      7'd19: micro_op = shift(T2, reg_source(T0));
-      7'd20: micro_op = binary(OpSubtract, T2, reg_source(T1), reg_source(T2));
-      7'd21: micro_op = control(OpJumpNotPositive, reg_source(T2), PcRefuseSingular);
+      7'd14: micro_op = binary(OpMultiply, T0, reg_source(R11), reg_source(R22));
+      7'd15: micro_op = multiply_subtract(T1, T0, R12Re, R12Re);
+      7'd16: micro_op = multiply_subtract(T1, T1, R12Im, R12Im);
+      7'd17: micro_op = set_shift(8'd12, ModeNone);
+      7'd18: micro_op = shift(T2, reg_source(T0));
+      7'd19: micro_op = binary(OpSubtract, T2, reg_source(T1), reg_source(T2));
+      7'd20: micro_op = control(OpJumpNotPositive, reg_source(T2), PcRefuseSingular);
 
       // N1 = r22 p1 - r12 p2
-      7'd22: micro_op = binary(OpMultiply, G1Re, reg_source(R22), reg_source(P1Re));
-      7'd23: micro_op = multiply_subtract(G1Re, G1Re, R12Re, P2Re);
-      7'd24: micro_op = multiply_add(G1Re, G1Re, R12Im, P2Im);
-      7'd25: micro_op = binary(OpMultiply, G1Im, reg_source(R22), reg_source(P1Im));
-      7'd26: micro_op = multiply_subtract(G1Im, G1Im, R12Re, P2Im);
-      7'd27: micro_op = multiply_subtract(G1Im, G1Im, R12Im, P2Re);
+      7'd21: micro_op = binary(OpMultiply, G1Re, reg_source(R22), reg_source(P1Re));
+      7'd22: micro_op = multiply_subtract(G1Re, G1Re, R12Re, P2Re);
+      7'd23: micro_op = multiply_add(G1Re, G1Re, R12Im, P2Im);
+      7'd24: micro_op = binary(OpMultiply, G1Im, reg_source(R22), reg_source(P1Im));
+      7'd25: micro_op = multiply_subtract(G1Im, G1Im, R12Re, P2Im);
+      7'd26: micro_op = multiply_subtract(G1Im, G1Im, R12Im, P2Re);
 
       // N2 = r11 p2 - conj(r12) p1
-      7'd28: micro_op = binary(OpMultiply, G2Re, reg_source(R11), reg_source(P2Re));
-      7'd29: micro_op = multiply_subtract(G2Re, G2Re, R12Re, P1Re);
-      7'd30: micro_op = multiply_subtract(G2Re, G2Re, R12Im, P1Im);
-      7'd31: micro_op = binary(OpMultiply, G2Im, reg_source(R11), reg_source(P2Im));
-      7'd32: micro_op = multiply_subtract(G2Im, G2Im, R12Re, P1Im);
-      7'd33: micro_op = multiply_add(G2Im, G2Im, R12Im, P1Re);
+      7'd27: micro_op = binary(OpMultiply, G2Re, reg_source(R11), reg_source(P2Re));
+      7'd28: micro_op = multiply_subtract(G2Re, G2Re, R12Re, P1Re);
+      7'd29: micro_op = multiply_subtract(G2Re, G2Re, R12Im, P1Im);
+      7'd30: micro_op = binary(OpMultiply, G2Im, reg_source(R11), reg_source(P2Im));
+      7'd31: micro_op = multiply_subtract(G2Im, G2Im, R12Re, P1Im);
+      7'd32: micro_op = multiply_add(G2Im, G2Im, R12Im, P1Re);
 
       // Numerators into [-2^19, 2^19), det into [2^18, 2^19)
-      7'd34: micro_op = span_quad(G1Re, 8'b1111);
-      7'd35: micro_op = scale(8'd19, ModeExponentAdd);
-      7'd36: micro_op = shift(G1Re, reg_source(G1Re));
-      7'd37: micro_op = shift(G1Im, reg_source(G1Im));
-      7'd38: micro_op = shift(G2Re, reg_source(G2Re));
-      7'd39: micro_op = shift(G2Im, reg_source(G2Im));
-      7'd40: micro_op = span(reg_source(T1), 1'b1);
-      7'd41: micro_op = scale(8'd19, ModeExponentSubtract);
-      7'd42: micro_op = shift(T1, reg_source(T1));
+      7'd33: micro_op = span_quad(G1Re, 8'b1111);
+      7'd34: micro_op = scale(8'd19, ModeExponentAdd);
+      7'd35: micro_op = shift(G1Re, reg_source(G1Re));
+      7'd36: micro_op = shift(G1Im, reg_source(G1Im));
+      7'd37: micro_op = shift(G2Re, reg_source(G2Re));
+      7'd38: micro_op = shift(G2Im, reg_source(G2Im));
+      7'd39: micro_op = span(reg_source(T1), 1'b1);
+      7'd40: micro_op = scale(8'd19, ModeExponentSubtract);
+      7'd41: micro_op = shift(T1, reg_source(T1));
 
       // G = N / det with 17 fraction bits
-      7'd43: micro_op = divide(G1Re, G1Re, T1, 8'd19, 5'd17);
-      7'd44: micro_op = divide(G1Im, G1Im, T1, 8'd19, 5'd17);
-      7'd45: micro_op = divide(G2Re, G2Re, T1, 8'd19, 5'd17);
-      7'd46: micro_op = divide(G2Im, G2Im, T1, 8'd19, 5'd17);
+      7'd42: micro_op = divide(G1Re, G1Re, T1, 8'd19, 5'd17);
+      7'd43: micro_op = divide(G1Im, G1Im, T1, 8'd19, 5'd17);
+      7'd44: micro_op = divide(G2Re, G2Re, T1, 8'd19, 5'd17);
+      7'd45: micro_op = divide(G2Im, G2Im, T1, 8'd19, 5'd17);
 
       // Fit A = Re(conj(G1) p1 + conj(G2) p2)
-      7'd47: micro_op = binary(OpMultiply, T0, reg_source(G1Re), reg_source(P1Re));
-      7'd48: micro_op = multiply_add(T0, T0, G1Im, P1Im);
-      7'd49: micro_op = multiply_add(T0, T0, G2Re, P2Re);
-      7'd50: micro_op = multiply_add(T0, T0, G2Im, P2Im);
+      7'd46: micro_op = binary(OpMultiply, T0, reg_source(G1Re), reg_source(P1Re));
+      7'd47: micro_op = multiply_add(T0, T0, G1Im, P1Im);
+      7'd48: micro_op = multiply_add(T0, T0, G2Re, P2Re);
+      7'd49: micro_op = multiply_add(T0, T0, G2Im, P2Im);
 
       // A fit that is not positive is refused for quality here and reported
-      // with quality zero at 67. It runs the whole quality sequence.
-      7'd51: micro_op = control(OpFailNotPositive, reg_source(T0), '0);
+      // with quality zero at 66. It runs the whole quality sequence.
+      7'd50: micro_op = control(OpFailNotPositive, reg_source(T0), '0);
 
       // Quality: A and Eyy into [2^18, 2^19), Eyy from the whole sum. The
       // exponent then holds t with 2^16 Q = A 2^t / Eyy, and the block is
       // refused when floor(A 2^t) < Qmin Eyy.
-      7'd52: micro_op = span(reg_source(T0), 1'b1);
-      7'd53: micro_op = scale(8'd19, ModeExponentAdd);
-      7'd54: micro_op = shift(T0, reg_source(T0));
-      7'd55: micro_op = span(sum_source(4'd8), 1'b1);
-      7'd56: micro_op = scale(8'd19, ModeExponentSubtract);
-      7'd57: micro_op = shift(T1, sum_source(4'd8));
-      7'd58: micro_op = binary(OpMultiply, T2, SourceMinQuality, reg_source(T1));
-      7'd59: micro_op = set_shift(8'd0, ModeFromExponent);
-      7'd60: micro_op = shift(R11, reg_source(T0));
-      7'd61: micro_op = binary(OpSubtract, R11, reg_source(R11), reg_source(T2));
-      7'd62: micro_op = control(OpFailNegative, reg_source(R11), '0);
+      7'd51: micro_op = span(reg_source(T0), 1'b1);
+      7'd52: micro_op = scale(8'd19, ModeExponentAdd);
+      7'd53: micro_op = shift(T0, reg_source(T0));
+      7'd54: micro_op = span(sum_source(4'd8), 1'b1);
+      7'd55: micro_op = scale(8'd19, ModeExponentSubtract);
+      7'd56: micro_op = shift(T1, sum_source(4'd8));
+      7'd57: micro_op = binary(OpMultiply, T2, SourceMinQuality, reg_source(T1));
+      7'd58: micro_op = set_shift(8'd0, ModeFromExponent);
+      7'd59: micro_op = shift(R11, reg_source(T0));
+      7'd60: micro_op = binary(OpSubtract, R11, reg_source(R11), reg_source(T2));
+      7'd61: micro_op = control(OpFailNegative, reg_source(R11), '0);
 
       // Reported quality floor(A 2^t / e) from floor(A 2^17 / e)
-      7'd63: micro_op = divide(T2, T0, T1, 8'd18, 5'd17);
-      7'd64: micro_op = set_shift(8'd17, ModeFromExponent);
-      7'd65: micro_op = shift(T2, reg_source(T2));
-      7'd66: micro_op = control(OpQuality, reg_source(T2), '0);
-      7'd67: micro_op = control(OpFitZero, reg_source(T0), '0);
+      7'd62: micro_op = divide(T2, T0, T1, 8'd18, 5'd17);
+      7'd63: micro_op = set_shift(8'd17, ModeFromExponent);
+      7'd64: micro_op = shift(T2, reg_source(T2));
+      7'd65: micro_op = control(OpQuality, reg_source(T2), '0);
+      7'd66: micro_op = control(OpFitZero, reg_source(T0), '0);
 
       // Magnitudes and angles, magnitudes to a common 16-bit scale
-      7'd68: micro_op = op_word(OpCordic, R11, reg_source(G1Re), '0, 8'd0, '0, ModeNone);
-      7'd69: micro_op = op_word(OpCordic, R22, reg_source(G2Re), '0, 8'd1, '0, ModeNone);
-      7'd70: micro_op = span_quad(R11, 8'b0011);
-      7'd71: micro_op = scale(8'd16, ModeNone);
-      7'd72: micro_op = shift(R11, reg_source(R11));
-      7'd73: micro_op = shift(R22, reg_source(R22));
-      7'd74: micro_op = control(OpJumpFail, '0, PcFinish);
+      7'd67: micro_op = op_word(OpCordic, R11, reg_source(G1Re), '0, 8'd0, '0, ModeNone);
+      7'd68: micro_op = op_word(OpCordic, R22, reg_source(G2Re), '0, 8'd1, '0, ModeNone);
+      7'd69: micro_op = span_quad(R11, 8'b0011);
+      7'd70: micro_op = scale(8'd16, ModeNone);
+      7'd71: micro_op = shift(R11, reg_source(R11));
+      7'd72: micro_op = shift(R22, reg_source(R22));
+      7'd73: micro_op = control(OpJumpFail, '0, PcFinish);
 
       // Targets NOM Mk 2^9 / (M1 + M2)
-      7'd75:   micro_op = binary(OpMultiply, T0, SourceNominal, reg_source(R11));
-      7'd76:   micro_op = binary(OpAdd, T2, reg_source(R11), reg_source(R22));
-      7'd77:   micro_op = divide(R12Re, T0, T2, 8'd25, 5'd9);
-      7'd78:   micro_op = binary(OpMultiply, T0, SourceNominal, reg_source(R22));
-      7'd79:   micro_op = divide(R12Im, T0, T2, 8'd25, 5'd9);
-      7'd80:   micro_op = binary(OpUpdate, R11, reg_source(R12Re), reg_source(R12Im));
-      7'd81:   micro_op = control(OpFinish, '0, '0);
-      7'd82:   micro_op = control(OpRefuse, '0, RefuseEnergyCode);
-      7'd83:   micro_op = control(OpRefuse, '0, RefuseSingularCode);
+      7'd74:   micro_op = binary(OpMultiply, T0, SourceNominal, reg_source(R11));
+      7'd75:   micro_op = binary(OpAdd, T2, reg_source(R11), reg_source(R22));
+      7'd76:   micro_op = divide(R12Re, T0, T2, 8'd25, 5'd9);
+      7'd77:   micro_op = binary(OpMultiply, T0, SourceNominal, reg_source(R22));
+      7'd78:   micro_op = divide(R12Im, T0, T2, 8'd25, 5'd9);
+      7'd79:   micro_op = binary(OpUpdate, R11, reg_source(R12Re), reg_source(R12Im));
+      7'd80:   micro_op = control(OpFinish, '0, '0);
+      7'd81:   micro_op = control(OpRefuse, '0, RefuseEnergyCode);
+      7'd82:   micro_op = control(OpRefuse, '0, RefuseSingularCode);
       default: micro_op = control(OpRefuse, '0, RefuseSingularCode);
     endcase
     return micro_op;

@@ -249,7 +249,8 @@ module hds_cal_solver
   assign exponent_above = !exponent_relative[ExponentWidth-1] &&
       (|exponent_relative[ExponentWidth-2:6]);
 
-  // Feedback correlations P1 and P2 are sums 4 to 7
+  // Reference sums R11 to R12 are sums 0 to 3, and the feedback correlations
+  // P1 and P2 are sums 4 to 7. Eyy takes no part in either span.
   localparam int unsigned FeedbackFirst = 4;
   localparam int unsigned FeedbackLast = 7;
   localparam int unsigned QuadSize = 4;
@@ -262,8 +263,10 @@ module hds_cal_solver
     sums_span     = '0;
     feedback_span = '0;
     for (int unsigned index = 0; index < SumCount; index++) begin
-      sums_span |= sources[32'(SourceSum)+index] ^
-          {WordWidth{sources[32'(SourceSum)+index][WordWidth-1]}};
+      if (index < FeedbackFirst) begin
+        sums_span |= sources[32'(SourceSum)+index] ^
+            {WordWidth{sources[32'(SourceSum)+index][WordWidth-1]}};
+      end
       if (index >= FeedbackFirst && index <= FeedbackLast) begin
         feedback_span |= sources[32'(SourceSum)+index] ^
             {WordWidth{sources[32'(SourceSum)+index][WordWidth-1]}};
