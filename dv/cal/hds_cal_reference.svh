@@ -127,15 +127,17 @@ class hds_cal_solution;
 
     sums = block;
 
-    // Common normalization into 24-bit mantissas
+    // Reference sums into 24-bit mantissas by their common count; the
+    // energy test takes the whole EYY
     bits = 0;
-    for (int index = 0; index < NumSums; index++) begin
+    for (int index = SumR11; index <= SumR12Im; index++) begin
       magnitude = sums[index] < 0 ? -sums[index] - 1 : sums[index];
       while (bits < 62 && (magnitude >> bits) != 0) bits++;
     end
     // sums[index] lies in [-2^bits, 2^bits)
     shift = bits > 23 ? bits - 23 : 0;
     for (int index = 0; index < NumSums; index++) mant[index] = sums[index] >>> shift;
+    mant[SumEyy] = sums[SumEyy];
 
     reason        = 0;
     det           = 0.0;

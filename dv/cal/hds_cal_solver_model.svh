@@ -90,7 +90,7 @@ class hds_cal_exact;
 
   // Intermediate values, for messages
   longint mant[NumSums];
-  int     shift_sums;   // c
+  int     shift_sums;   // c, of the reference sums
   int     shift_corr;   // cp
   int     shift_num;    // sn
   int     shift_det;    // sd
@@ -225,10 +225,14 @@ class hds_cal_exact;
     exponent     = 0;
     left_limited = 1'b0;
 
-    // Sums into 24-bit mantissas, never shifted left: the count c of all
-    // nine for the reference sums and EYY, the count cp of the correlations
+    // Sums into 24-bit mantissas, never shifted left: the count c of the
+    // four reference sums, the count cp of the four correlations. EYY stays
+    // whole.
     group.delete();
-    foreach (sums[index]) group.push_back(sums[index]);
+    group.push_back(sums[SumR11]);
+    group.push_back(sums[SumR22]);
+    group.push_back(sums[SumR12Re]);
+    group.push_back(sums[SumR12Im]);
     span       = solver_span(group);
     shift_sums = span > SolverSumWidth ? span - SolverSumWidth : 0;
     group.delete();
@@ -238,10 +242,11 @@ class hds_cal_exact;
     group.push_back(sums[SumP2Im]);
     span       = solver_span(group);
     shift_corr = span > SolverCorrWidth ? span - SolverCorrWidth : 0;
-    range_check(shift_corr <= shift_sums, "correlation count cp above c");
     foreach (sums[index]) begin
       if (index == SumP1Re || index == SumP1Im || index == SumP2Re || index == SumP2Im) begin
         mant[index] = sums[index] >>> shift_corr;
+      end else if (index == SumEyy) begin
+        mant[index] = sums[index];
       end else begin
         mant[index] = sums[index] >>> shift_sums;
       end
@@ -254,9 +259,10 @@ class hds_cal_exact;
     p1im  = mant[SumP1Im];
     p2re  = mant[SumP2Re];
     p2im  = mant[SumP2Im];
-    e     = mant[SumEyy];
+    e     = sums[SumEyy];
 
-    // Energy and singularity
+    // Energy on the whole EYY, and singularity
+    range_check(r11 >= 0 && r22 >= 0 && e >= 0, "negative R11, R22 or EYY");
     if (r11 == 0 || r22 == 0 || e == 0) begin
       reason = 3;
       return;

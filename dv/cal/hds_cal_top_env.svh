@@ -131,7 +131,8 @@ class hds_cal_feedback extends hds_stream_source;
       end
       plant.step(i1, q1, i2, q2, in_reset && !keep_line, accepted);
       next_valid = plant.tvalid && !in_reset;
-      next_data  = plant.tdata;
+      // A silent receiver returns exact zeros, without the plant's noise
+      next_data  = silent ? 32'h0 : plant.tdata;
       if (plant.fifo.size() > max_queue) max_queue = plant.fifo.size();
     end
   endtask

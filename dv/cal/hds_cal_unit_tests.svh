@@ -1046,6 +1046,77 @@ task automatic test_quality_shift_limit();
 endtask
 
 // ----------------------------------------------------------------------------
+// Strong and very weak feedback: references of amplitude 1000 with a
+// feedback of about 10,000 and 20,000 LSB rms, and of amplitude 250 and 100
+// with 20,000 LSB rms, so that EYY is 2^6 to 2^15 times R11, and one block
+// of full-scale references with a noiseless
+// feedback of about 2 LSB rms, whose fit is limited by the receiver's
+// rounding to Q of about 0.96. Branch gains are within 1 dB and every block
+// is well away from singular. The results are compared bit for bit, and with
+// the double-precision solve within the accuracy table.
+// ----------------------------------------------------------------------------
+localparam int StrongBlocks = 3;
+localparam int StrongLevels = 4;
+
+task automatic strong_feedback_block(real amplitude, real rms, bit noise, int min_quality,
+                                     int expected_reason, string what);
+  longint seen;
+  real    path;
+  real    ratio;
+  disable_cal();
+  phase_amplitude = amplitude;
+  plant.set_mismatch(stimulus_rng.uniform_range(-1.0, 1.0),
+                     stimulus_rng.uniform_range(-30.0, 30.0));
+  path = rms / (amplitude * $sqrt(cabs2(plant.gain1) + cabs2(plant.gain2)));
+  plant.set_path(path, stimulus_rng.uniform());
+  plant.snr_db   = 50.0;
+  plant.noise_on = noise;
+  cal_quality    = min_quality;
+  wait_edges(3);
+  seen = outcomes;
+  enable_cal(3, 3);
+  wait_outcomes(1, 7000);
+  if (outcomes != seen + 1) return;
+  ratio = real'(sums_model.last_sums[SumEyy]) / real'(sums_model.last_sums[SumR11]);
+  $display("hds_cal_tb: %s block, path %.3g, EYY %0d (%.3g R11), feedback %.1f LSB rms, reason %0d, quality %0d",
+           what, path, sums_model.last_sums[SumEyy], ratio,
+           $sqrt(real'(sums_model.last_sums[SumEyy]) / real'(BlockPairs)),
+           last_exact == null ? -1 : last_exact.reason, cal_regs_result.quality);
+  expect_true(last_exact != null && last_exact.reason == expected_reason,
+              $sformatf("%s block: solver model reason %0d, expected %0d", what,
+                        last_exact == null ? -1 : last_exact.reason, expected_reason));
+endtask
+
+task automatic test_strong_feedback();
+  real amplitudes[StrongLevels] = '{1000.0, 1000.0, 250.0, 100.0};
+  real rms_levels[StrongLevels] = '{10000.0, 20000.0, 20000.0, 20000.0};
+  real ratio;
+  real quality;
+
+  foreach (rms_levels[level]) begin
+    for (int block = 0; block < StrongBlocks; block++) begin
+      strong_feedback_block(amplitudes[level], rms_levels[level], 1'b1, 0, 0,
+                            $sformatf("strong %0.0f over %0.0f", rms_levels[level],
+                                      amplitudes[level]));
+      ratio = real'(sums_model.last_sums[SumEyy]) / real'(sums_model.last_sums[SumR11]);
+      expect_true(ratio >= 64.0, $sformatf("EYY only %.1f times R11", ratio));
+    end
+  end
+
+  // Weak feedback: not refused for energy, and refused for quality below 0xFD71
+  strong_feedback_block(8191.0, 2.0, 1'b0, 32'hFD71, 1, "weak");
+  quality = real'(cal_regs_result.quality) / 65536.0;
+  expect_true(cal_regs_result.reason == RefuseQuality && quality >= 0.9 && quality < 0.99,
+              $sformatf("weak block: reason %0d, quality %.4f, expected a quality refusal with Q near 0.96",
+                        cal_regs_result.reason, quality));
+  expect_true(sums_model.last_sums[SumEyy] < 64'sd4096 * 16,
+              $sformatf("weak block: EYY %0d, not about 2 LSB rms", sums_model.last_sums[SumEyy]));
+  expect_reasons(0, 0, 1, StrongLevels * StrongBlocks);
+  expect_true(outcomes == StrongLevels * StrongBlocks + 1,
+              $sformatf("%0d outcomes of %0d blocks", outcomes, StrongLevels * StrongBlocks + 1));
+endtask
+
+// ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
 task automatic run_test(string name);
@@ -1072,6 +1143,7 @@ task automatic run_test(string name);
     "solver_sweep_wide": test_solver_sweep(12.0, -70.0);
     "weak_feedback":    test_weak_feedback();
     "quality_shift_limit": test_quality_shift_limit();
+    "strong_feedback":  test_strong_feedback();
     default:            fail($sformatf("unknown test %s", name));
   endcase
 endtask

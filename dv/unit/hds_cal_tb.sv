@@ -19,7 +19,7 @@ module hds_cal_tb;
   localparam longint WatchdogEdges = 3_000_000;
 
   typedef enum int {
-    RefPhases,     // independent unit-amplitude phases, amplitude 8000
+    RefPhases,     // independent unit-amplitude phases, amplitude phase_amplitude
     RefFull,       // full 14-bit range with many extremes
     RefCorner,     // every component -8192
     RefConstant,   // constant envelope: s2 a fixed rotation of s1
@@ -109,6 +109,7 @@ module hds_cal_tb;
   hds_cal_rng   stimulus_rng;
   hds_cal_plant plant;
   real          constant_turns;
+  real          phase_amplitude;   // amplitude of the phase reference modes
   real          near_angle;
   int           cycle_two[4][2];   // i2 and q2 of RefCycle, by edge modulo 4
 
@@ -266,8 +267,8 @@ module hds_cal_tb;
     ref_word_t word;
     cplx_t     s1;
     cplx_t     s2;
-    s1 = polar(8000.0, turns1);
-    s2 = polar(8000.0, turns2);
+    s1 = polar(phase_amplitude, turns1);
+    s2 = polar(phase_amplitude, turns2);
     word.valid = 1'b1;
     word.i1    = to14(round_sat16(s1.re));
     word.q1    = to14(round_sat16(s1.im));
@@ -288,7 +289,8 @@ module hds_cal_tb;
         value = plant.clean(s14(word.i1), s14(word.q1), s14(word.i2), s14(word.q2));
         if (plant.noise_on) begin
           sigma = plant.path.re * plant.path.re + plant.path.im * plant.path.im;
-          sigma = $sqrt(sigma * (cabs2(plant.gain1) + cabs2(plant.gain2)) * 64.0e6
+          sigma = $sqrt(sigma * (cabs2(plant.gain1) + cabs2(plant.gain2)) *
+                        phase_amplitude * phase_amplitude
                         / $pow(10.0, plant.snr_db / 10.0) / 2.0);
           value.re += sigma * plant.noise_rng.gauss();
           value.im += sigma * plant.noise_rng.gauss();
@@ -957,6 +959,7 @@ module hds_cal_tb;
     ref_mode      = RefPhases;
     fb_mode       = FbPlant;
     hold_ready    = 1'b0;
+    phase_amplitude = 8000.0;
     plant.set_mismatch(0.6, 7.0);
     plant.set_path(1.1, 0.3);
     plant.snr_db  = 50.0;
