@@ -86,3 +86,29 @@ SR-4    medium    Feedback tready held low while calibration is    Feedback trea
                   then adds its depth to the feedback delay, so    discarded while calibration is off.
                   every block is refused.
 ======  ========  ===============================================  ===============================================  ====================================
+
+Review of the solver's normalization
+====================================
+
+The solver gives the feedback correlations a shift of their own, so that weak
+feedback keeps its precision. This change to the calibration section was
+reviewed the same way by a reader who had no part in it. The reader
+modelled the text, compared it with a double-precision solve on sample-based
+and random extreme blocks, and checked every stated width, range and budget.
+The table gives each fault shown, its fix, and the test that covers it.
+
+======  ========  ===============================================  ===============================================  ====================================
+ID      Severity  Failing case                                     Fix                                              Covered by
+======  ========  ===============================================  ===============================================  ====================================
+NR-1    medium    References at 1,000 of 8,191 and feedback at     The common shift c is taken from the four        ``cal strong_feedback``
+                  10,000 rms. EYY sets the common shift to 16,     reference sums only, and P1 and P2 keep their
+                  r11 keeps 16 bits, and the quality is 40 LSB     own shift.
+                  from the double-precision solve.
+NR-2    low       Full-scale references and feedback of 2 LSB      The energy test looks at the whole EYY sum.      ``cal strong_feedback``
+                  rms. EYY shifted by c is zero, so a block with
+                  Q = 0.96 is refused for energy.
+NR-3    low       Gain 2 at 1/64 of gain 1, or reference 2 at      None. The two references of the block are its    known issues in the README
+                  1/16 of reference 1. The divider and the         own branch outputs, of equal constant
+                  16-bit magnitude leave the weaker angle 5 to 8   amplitude, and the stated branch mismatch is
+                  LSB off, past the accuracy table.                1 dB, so neither case arises in the block.
+======  ========  ===============================================  ===============================================  ====================================
