@@ -91,18 +91,18 @@ fast corner at 80 MHz.
 | Recombination after calibration | -60 dB, -70 dB | -81.8 dB EVM, -89.4 dB adjacent | `make test` (cal_recombine) |
 | Cartesian amplitude | within 0.01 dB | -0.0007 to +0.0008 dB | `make test` (invariants) |
 | Latency, default and phase-only build | at most 128 | 119 and 100, equal to the BUILD register | `make test` (smoke) |
-| Line coverage of the RTL, after exclusions | 90 % | 100.0 % (1573 of 1573) | `make coverage` |
-| Branch coverage of the RTL, after exclusions | 90 % | 100.0 % (610 of 610) | `make coverage` |
+| Line coverage of the RTL, after exclusions | 90 % | 100.0 % (1574 of 1574) | `make coverage` |
+| Branch coverage of the RTL, after exclusions | 90 % | 100.0 % (612 of 612) | `make coverage` |
 | Cover points of the test plan with a hit | all | 53 of 53 | `make coverage` |
 | Mutants caught | 30, at most two waived | 32 of 32, none waived | `make mutants` |
-| Synthesis, default build: cells, area (cells and the two SRAM macros) | | 144,140 cells, 2.51 mm² | `make synth` |
+| Synthesis, default build: cells, area (cells and the two SRAM macros) | | 143,885 cells, 2.51 mm² | `make synth` |
 | Synthesis, phase-only build: cells, area | | 85,248 cells, 1.45 mm² | `make synth` |
-| Worst setup slack at 80 MHz, slow corner, synthesis estimate of the layout, default and phase-only | not negative | +1.15 ns and +1.35 ns | `make synth` |
-| Worst setup slack of the default netlist before any repair (ideal clock, wires by fan-out) | | -1.61 ns (hds_in gain multiply) | `make synth` |
-| Layout: cells (without fill), area of cells and macros | | 182,284 cells, 3.02 mm² | `make pnr` |
-| Layout: core area, utilization | | 5.57 mm², 54.1 % | `make pnr` |
-| Worst setup slack, slow corner (1.08 V) and fast corner (1.32 V) | not negative | +3.21 ns and +6.29 ns | `make pnr` |
-| Worst hold slack, slow and fast corner | not negative | +0.54 ns and +0.12 ns | `make pnr` |
+| Worst setup slack at 80 MHz, slow corner, synthesis estimate of the layout, default and phase-only | not negative | +0.66 ns and +1.35 ns | `make synth` |
+| Worst setup slack of the default netlist before any repair (ideal clock, wires by fan-out) | | -0.05 ns (hds_in gain multiply) | `make synth` |
+| Layout: cells (without fill), area of cells and macros | | 182,825 cells, 3.02 mm² | `make pnr` |
+| Layout: core area, utilization | | 5.57 mm², 54.2 % | `make pnr` |
+| Worst setup slack, slow corner (1.08 V) and fast corner (1.32 V) | not negative | +4.05 ns and +6.61 ns | `make pnr` |
+| Worst hold slack, slow and fast corner | not negative | +0.40 ns and +0.12 ns | `make pnr` |
 | Router DRC violations, unrouted nets, ports without a minimum and a maximum delay | 0 | 0, 0, 0 | `make pnr` |
 | Equivalence of the routed netlist and the RTL | proved | equivalent (both checks exit 0) | `make equiv` |
 | phase_matched on the synthesized netlist with the kit's cell models | pass | pass, 1.34 LSB max, 0.43 LSB RMS | `make gate` |
@@ -112,16 +112,16 @@ Area by unit from `make synth`, in the default build:
 
 | Unit | Cells | Area (µm²) |
 |---|---|---|
-| hds_in | 2,740 | 34,775 |
-| hds_polar | 10,164 | 189,652 |
-| hds_arg | 38,895 | 606,962 |
-| hds_asin | 26,222 | 515,656 |
-| hds_combine | 12,163 | 228,265 |
-| hds_cal (with the SRAM macros) | 45,936 | 823,294 |
-| hds_regs | 7,995 | 112,365 |
+| hds_in | 2,732 | 34,741 |
+| hds_polar | 10,142 | 189,197 |
+| hds_arg | 38,956 | 607,272 |
+| hds_asin | 26,166 | 515,446 |
+| hds_combine | 12,168 | 228,267 |
+| hds_cal (with the SRAM macros) | 45,651 | 820,458 |
+| hds_regs | 8,050 | 112,222 |
 
 The layout adds hold buffers, clock tree and the split tie cells to the
-synthesized netlist. `make test` runs 118 regression lines: the unit benches
+synthesized netlist. `make test` runs 119 regression lines: the unit benches
 of hds_arg, hds_asin and hds_cal, the top-level tests of both builds under the
 simulator, and a subset under Verilator, including runs from a random initial
 state.
@@ -174,16 +174,15 @@ every cycle after reset.
 
 - In hds_cal the divider's set-up cycle holds a negate in front of wide shifts,
   and the sequential CORDIC shifts x and y by a variable amount in front of its
-  adds. This is hds_cal's longest path before repair, and the layout meets the
-  clock on it.
-- The calibration section's accuracy table is not met when the two reference
-  sums differ by about 60 dB or more, so that r22 keeps one or two bits after
-  the common shift. A unit-bench probe with branch 2 about 67 dB below branch 1
-  reported gain2_angle 3 LSB from the double-precision solve and a gain ratio
-  2.8e-4 off. The block's own branch outputs have equal amplitudes, so only the
-  unit bench can present such sums, and no regression line does. Above about
-  18 dB between the two gains, the rounding of the weaker 16-bit magnitude
-  alone reaches the 2^-12 ratio bound.
+  adds. Synthesis and the layout meet the clock on these paths.
+- The calibration section's accuracy table is not met when one gain or one
+  reference sum is far weaker than the other. With gain 2 at 1/64 of gain 1
+  the divider and the 16-bit magnitude leave gain2_angle about 5 LSB off, and
+  with reference 2 at 1/16 of reference 1 the angles are about 8 LSB off. The
+  table holds down to a ratio of 1/4 and is borderline at 1/8. The two
+  references of the block are its own branch outputs, of equal constant
+  amplitude, and the stated mismatch is 1 dB, so only the unit bench can
+  present such sums, and no regression line does (architecture review, NR-3).
 - The clamp of the arcsine argument to 741,455 in hds_arg has not been reached
   by any test input.
 - The default arm of the solver's operation case is reached only from the
