@@ -20,6 +20,15 @@ PARAMS_default := CARTESIAN=1 CAL=1
 PARAMS_phase   := CARTESIAN=0 CAL=0
 BUILDS         := default phase
 
+# Crest-factor reduction engine: both builds take the same file lists
+CFR_BUILDS         := default single
+CFR_PARAMS_default := STAGES=2 CPGS=8 HALF_LENGTH=32
+CFR_PARAMS_single  := STAGES=1 CPGS=4 HALF_LENGTH=32
+CFR_RTL_F := rtl/hds_cfr.f
+CFR_SVA_F := rtl/cfr_sva.f
+CFR_TB_F  := dv/cfr/tb.f
+CFR_MODEL_C := dv/cfr/model/hds_cfr_model.c dv/cfr/model/hds_cfr_real.c
+
 RTL_F_default := rtl/hds.f
 SVA_F_default := rtl/sva.f
 RTL_F_phase   := rtl/hds_phase.f
@@ -32,14 +41,14 @@ UNIT_arg  := dv/unit/hds_arg_tb.f hds_arg_tb
 UNIT_asin := dv/unit/hds_asin_tb.f hds_asin_tb
 UNIT_cal  := dv/unit/hds_cal_tb.f hds_cal_tb
 
-.PHONY: all lint elab test sim verilate mutants clean tools-check $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint elab test sim verilate verilate-cfr mutants clean tools-check $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
 # ----------------------------------------------------------------------------
 # Lint
 # ----------------------------------------------------------------------------
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) $(addprefix lint-cfr-,$(CFR_BUILDS))
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	verilator --lint-only -Wall --top-module hds_top -f $(RTL_F_$*) -f $(SVA_F_$*) \
@@ -47,10 +56,20 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	slang --top hds_top -f $(RTL_F_$*) -f $(SVA_F_$*) $(foreach p,$(PARAMS_$*),-G $(p)) \
 	  -Weverything -Werror -q
 
+$(addprefix lint-cfr-,$(CFR_BUILDS)): lint-cfr-%:
+	verilator --lint-only -Wall --top-module hds_cfr_top -f $(CFR_RTL_F) -f $(CFR_SVA_F) \
+	  $(foreach p,$(CFR_PARAMS_$*),-G$(p)) rtl/lint.vlt
+	slang --top hds_cfr_top -f $(CFR_RTL_F) -f $(CFR_SVA_F) $(foreach p,$(CFR_PARAMS_$*),-G $(p)) \
+	  -Weverything -Werror -q
+
 # ----------------------------------------------------------------------------
 # Structural elaboration
 # ----------------------------------------------------------------------------
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS)) $(addprefix elab-cfr-,$(CFR_BUILDS))
+
+$(addprefix elab-cfr-,$(CFR_BUILDS)): elab-cfr-%:
+	mkdir -p $(BUILD_DIR)
+	$(call elab_run,$(CFR_RTL_F),hds_cfr_top,$(CFR_PARAMS_$*),$(BUILD_DIR)/elab-cfr-$*.log)
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	mkdir -p $(BUILD_DIR)
@@ -68,6 +87,17 @@ VL_DIR   = $(BUILD_DIR)/verilator-$(BUILD)
 VL_FLAGS = --binary --timing --assert --timescale 1ns/1ps -O2 -j $(shell nproc) -Wno-fatal -Wno-lint -Wno-style \
            --x-assign unique --x-initial unique
 
+# The engine's bench built by Verilator: BENCH=vcfr runs the binary that
+# `make verilate-cfr BUILD=...` leaves in CFR_VL_DIR
+CFR_VL_DIR = $(BUILD_DIR)/verilator-cfr-$(BUILD)
+
+verilate-cfr:
+	mkdir -p $(BUILD_DIR)
+	verilator $(VL_FLAGS) --top-module hds_cfr_tb $(foreach p,$(CFR_PARAMS_$(BUILD)),-G$(p)) \
+	  -f $(CFR_RTL_F) -f $(CFR_SVA_F) -f $(CFR_TB_F) $(CFR_MODEL_C) rtl/lint.vlt \
+	  dv/cfr/tb/hds_cfr_tb.vlt --Mdir $(CFR_VL_DIR) > $(BUILD_DIR)/verilate-cfr-$(BUILD).log 2>&1 \
+	  || { tail -n 30 $(BUILD_DIR)/verilate-cfr-$(BUILD).log; exit 1; }
+
 verilate:
 	verilator $(VL_FLAGS) --top-module hds_tb $(foreach p,$(PARAMS_$(BUILD)),-G$(p)) \
 	  -f $(RTL_F_$(BUILD)) -f $(SVA_F_$(BUILD)) -f $(TB_F) $(MODEL_C) rtl/lint.vlt \
@@ -76,7 +106,16 @@ verilate:
 
 sim:
 	mkdir -p $(OUT)
-ifeq ($(BENCH),vtop)
+ifeq ($(BENCH),vcfr)
+	$(CFR_VL_DIR)/Vhds_cfr_tb +HDS_TEST=$(TEST) +HDS_OUT=$(OUT) +verilator+seed+$(SEED) \
+	  +verilator+error+limit+1000000 $(PLUSARGS) \
+	  $(if $(filter 1,$(RANDOM_STATE)),+verilator+rand+reset+2)
+else ifeq ($(BENCH),cfr)
+	$(call sim_run,$(CFR_RTL_F) $(CFR_SVA_F) $(CFR_TB_F),$(CFR_MODEL_C),hds_cfr_tb,$(SEED),\
+	  $(CFR_PARAMS_$(BUILD)),\
+	  +HDS_TEST=$(TEST) +HDS_OUT=$(OUT) $(PLUSARGS) \
+	  $(if $(filter 1,$(RANDOM_STATE)),$(call sim_random_state,$(SEED),hds_cfr_top)))
+else ifeq ($(BENCH),vtop)
 	$(VL_DIR)/Vhds_tb +HDS_TEST=$(TEST) +HDS_OUT=$(OUT) +verilator+seed+$(SEED) \
 	  +verilator+error+limit+1000000 $(PLUSARGS) \
 	  $(if $(filter 1,$(RANDOM_STATE)),+verilator+rand+reset+2)

@@ -15,6 +15,9 @@ import time
 
 from regression import log_results, read_list
 
+# Benches that Verilator builds once before the runs, with their make target
+PREBUILT = {"vtop": "verilate", "vcfr": "verilate-cfr"}
+
 
 def run_one(words, build_dir, prebuilt):
     bench, build, test, seed = words[:4]
@@ -23,7 +26,7 @@ def run_one(words, build_dir, prebuilt):
     out = os.path.abspath(os.path.join(build_dir, "run", name))
     os.makedirs(out, exist_ok=True)
     start = time.time()
-    if bench == "vtop" and not prebuilt.get(build, False):
+    if bench in PREBUILT and not prebuilt.get((bench, build), False):
         return name, False, 0.0, out
     command = ["make", "-s", "sim", f"BENCH={bench}", f"BUILD={build}", f"TEST={test}",
                f"SEED={seed}", f"OUT={out}", f"BUILD_DIR={os.path.abspath(build_dir)}"]
@@ -56,13 +59,13 @@ def main():
 
     # Benches that the simulator does not compile on each run are built once first
     prebuilt = {}
-    for build in sorted({words[1] for words in tests if words[0] == "vtop"}):
+    for bench, build in sorted({tuple(words[:2]) for words in tests if words[0] in PREBUILT}):
         os.makedirs(args.build_dir, exist_ok=True)
-        result = subprocess.run(["make", "-s", "verilate", f"BUILD={build}",
+        result = subprocess.run(["make", "-s", PREBUILT[bench], f"BUILD={build}",
                                  f"BUILD_DIR={args.build_dir}"], check=False)
-        prebuilt[build] = result.returncode == 0
-        if not prebuilt[build]:
-            print(f"build of the Verilator bench failed for {build}")
+        prebuilt[(bench, build)] = result.returncode == 0
+        if not prebuilt[(bench, build)]:
+            print(f"build of the Verilator bench {bench} failed for {build}")
 
     passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:

@@ -18,64 +18,93 @@ module hds_ram_2p #(
 
 `ifdef SYNTHESIS
 
-  // --------------------------------------------------------------------------
-  // IHP SG13G2 macros, 256 words of 32 bits side by side
-  // --------------------------------------------------------------------------
-  localparam int unsigned MacroDepth = 256;
-  localparam int unsigned MacroWidth = 32;
-  localparam int unsigned MacroAddrWidth = 8;
-  localparam int unsigned Macros = (Width + MacroWidth - 1) / MacroWidth;
-  localparam int unsigned PaddedWidth = Macros * MacroWidth;
+  // Arrays up to this size are built of registers, larger ones of macros
+  localparam int unsigned RegisterBits = 4096;
 
-  if (Depth != MacroDepth) begin : g_bad_depth
-    $error("hds_ram_2p: depth %0d has no macro mapping", Depth);
-  end
+  if (Depth * Width <= RegisterBits) begin : g_registers
 
-  logic [PaddedWidth-1:0] write_padded;
-  logic [PaddedWidth-1:0] read_padded;
+    // ------------------------------------------------------------------------
+    // Register array
+    // ------------------------------------------------------------------------
+    logic [Width-1:0] memory [Depth];
+    logic [Width-1:0] read_q;
 
-  assign write_padded = PaddedWidth'(write_data);
-  assign read_data    = read_padded[Width-1:0];
+    always_ff @(posedge clk) begin
+      if (write_enable) begin
+        memory[write_address] <= write_data;
+      end
+    end
 
-  // Port A writes and port B reads. The _DLY pins are tied high as the
-  // macro documentation requires, and the BIST ports are idle.
-  for (genvar macro = 0; macro < Macros; macro++) begin : g_macro
-    RM_IHPSG13_2P_256x32_c2_bm_bist u_macro (
-        .A_CLK      (clk),
-        .A_MEN      (write_enable),
-        .A_WEN      (write_enable),
-        .A_REN      (1'b0),
-        .A_ADDR     (write_address),
-        .A_DIN      (write_padded[macro*MacroWidth+:MacroWidth]),
-        .A_DLY      (1'b1),
-        .A_DOUT     (),
-        .A_BM       ({MacroWidth{1'b1}}),
-        .A_BIST_CLK (1'b0),
-        .A_BIST_EN  (1'b0),
-        .A_BIST_MEN (1'b0),
-        .A_BIST_WEN (1'b0),
-        .A_BIST_REN (1'b0),
-        .A_BIST_ADDR({MacroAddrWidth{1'b0}}),
-        .A_BIST_DIN ({MacroWidth{1'b0}}),
-        .A_BIST_BM  ({MacroWidth{1'b0}}),
-        .B_CLK      (clk),
-        .B_MEN      (read_enable),
-        .B_WEN      (1'b0),
-        .B_REN      (read_enable),
-        .B_ADDR     (read_address),
-        .B_DIN      ({MacroWidth{1'b0}}),
-        .B_DLY      (1'b1),
-        .B_DOUT     (read_padded[macro*MacroWidth+:MacroWidth]),
-        .B_BM       ({MacroWidth{1'b0}}),
-        .B_BIST_CLK (1'b0),
-        .B_BIST_EN  (1'b0),
-        .B_BIST_MEN (1'b0),
-        .B_BIST_WEN (1'b0),
-        .B_BIST_REN (1'b0),
-        .B_BIST_ADDR({MacroAddrWidth{1'b0}}),
-        .B_BIST_DIN ({MacroWidth{1'b0}}),
-        .B_BIST_BM  ({MacroWidth{1'b0}})
-    );
+    always_ff @(posedge clk) begin
+      if (read_enable) begin
+        read_q <= memory[read_address];
+      end
+    end
+
+    assign read_data = read_q;
+
+  end else begin : g_macros
+
+    // --------------------------------------------------------------------------
+    // IHP SG13G2 macros, 256 words of 32 bits side by side
+    // --------------------------------------------------------------------------
+    localparam int unsigned MacroDepth = 256;
+    localparam int unsigned MacroWidth = 32;
+    localparam int unsigned MacroAddrWidth = 8;
+    localparam int unsigned Macros = (Width + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned PaddedWidth = Macros * MacroWidth;
+
+    if (Depth != MacroDepth) begin : g_bad_depth
+      $error("hds_ram_2p: depth %0d has no macro mapping", Depth);
+    end
+
+    logic [PaddedWidth-1:0] write_padded;
+    logic [PaddedWidth-1:0] read_padded;
+
+    assign write_padded = PaddedWidth'(write_data);
+    assign read_data    = read_padded[Width-1:0];
+
+    // Port A writes and port B reads. The _DLY pins are tied high as the
+    // macro documentation requires, and the BIST ports are idle.
+    for (genvar macro = 0; macro < Macros; macro++) begin : g_macro
+      RM_IHPSG13_2P_256x32_c2_bm_bist u_macro (
+          .A_CLK      (clk),
+          .A_MEN      (write_enable),
+          .A_WEN      (write_enable),
+          .A_REN      (1'b0),
+          .A_ADDR     (write_address),
+          .A_DIN      (write_padded[macro*MacroWidth+:MacroWidth]),
+          .A_DLY      (1'b1),
+          .A_DOUT     (),
+          .A_BM       ({MacroWidth{1'b1}}),
+          .A_BIST_CLK (1'b0),
+          .A_BIST_EN  (1'b0),
+          .A_BIST_MEN (1'b0),
+          .A_BIST_WEN (1'b0),
+          .A_BIST_REN (1'b0),
+          .A_BIST_ADDR({MacroAddrWidth{1'b0}}),
+          .A_BIST_DIN ({MacroWidth{1'b0}}),
+          .A_BIST_BM  ({MacroWidth{1'b0}}),
+          .B_CLK      (clk),
+          .B_MEN      (read_enable),
+          .B_WEN      (1'b0),
+          .B_REN      (read_enable),
+          .B_ADDR     (read_address),
+          .B_DIN      ({MacroWidth{1'b0}}),
+          .B_DLY      (1'b1),
+          .B_DOUT     (read_padded[macro*MacroWidth+:MacroWidth]),
+          .B_BM       ({MacroWidth{1'b0}}),
+          .B_BIST_CLK (1'b0),
+          .B_BIST_EN  (1'b0),
+          .B_BIST_MEN (1'b0),
+          .B_BIST_WEN (1'b0),
+          .B_BIST_REN (1'b0),
+          .B_BIST_ADDR({MacroAddrWidth{1'b0}}),
+          .B_BIST_DIN ({MacroWidth{1'b0}}),
+          .B_BIST_BM  ({MacroWidth{1'b0}})
+      );
+    end
+
   end
 
 `else
