@@ -54,14 +54,15 @@ peak when all of the following hold:
 * A(n) >= A'(n - 1),
 * A(n) > A'(n + 1).
 
-Two neighbouring slots are therefore never both peaks. On a plateau of equal
+Two neighbouring valid slots are therefore never both peaks, because they are
+always of one epoch (a new epoch starts only after gap slots). On a plateau of equal
 magnitudes the last slot of the plateau is the peak, if the slot after it is
 lower.
 
 Correction scalar
 -----------------
 
-For a peak, e = A(n) - 4 T is positive and at most 19 bits. It is scaled by
+For a peak, e = A(n) - 4 T is positive and at most 185,364 (18 bits). It is scaled by
 the inverse gain into eighth LSB,
 
   u_0 = floor((e * 159188 + 2^16) / 2^17),  v_0 = 0
