@@ -15,3 +15,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/hds_cordic_pkg.sv"
 // calibration settings have no reader there. The default build reads them all.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hds_top.sv" -match "*fb_axis_t*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hds_top.sv" -match "*regs_cal_*"
+
+// The engine's bound checkers disable their properties on rst_n in the same
+// way, which Verilator reports at the engine's top.
+lint_off -rule SYNCASYNCNET -file "*rtl/hds_cfr_top.sv"
