@@ -5,7 +5,9 @@
 """Draws RTL lines with shuf and picks a one-line fault for each.
 
 The candidate lines are the single-line statements and conditions of the
-units' module files, outside reset branches. Each is classed as control or
+units' module files, outside reset branches. The separator and the
+crest-factor reduction engine are drawn apart, each from the pool of its own
+files, and the units of one draw belong to one design. Each is classed as control or
 data by its identifiers. One shuf of the whole pool, with a byte stream made
 from the seed as its random source, orders the lines; the walk down that order
 takes two control and two data lines per unit, then one more of each class
@@ -81,6 +83,35 @@ TESTS = {
     ("hds_regs_prep.sv", "data"): "top default swap_random 1",
 }
 
+# Module files of each unit of the crest-factor reduction engine, a design of
+# its own with its own pool of lines
+ENGINE_UNIT_FILES = {
+    "hds_cfr_detect": ["hds_cfr_detect.sv", "hds_cfr_vector.sv", "hds_cfr_rotate.sv"],
+    "hds_cfr_cancel": ["hds_cfr_cancel.sv", "hds_cfr_cpg.sv", "hds_cfr_sum.sv"],
+    "hds_cfr_stage": ["hds_cfr_stage.sv", "hds_cfr_delay.sv"],
+    "hds_cfr_regs": ["hds_cfr_regs.sv"],
+    "hds_cfr_top": ["hds_cfr_top.sv"],
+}
+
+DESIGN_UNITS = {"separator": UNIT_FILES, "engine": ENGINE_UNIT_FILES}
+
+TESTS.update({
+    ("hds_cfr_detect", "control"): "cfr default random 1",
+    ("hds_cfr_detect", "data"): "cfr default accuracy 1",
+    ("hds_cfr_cancel", "control"): "cfr default random 1",
+    ("hds_cfr_cancel", "data"): "cfr default accuracy 1",
+    ("hds_cfr_cancel.sv", "control"): "cfr default cpg_exhaust 1",
+    ("hds_cfr_cancel.sv", "data"): "cfr default cpg_exhaust 1",
+    ("hds_cfr_stage", "control"): "cfr default random 1",
+    ("hds_cfr_stage", "data"): "cfr default full_scale_peak 1",
+    ("hds_cfr_delay.sv", "control"): "cfr default reset_traffic 1",
+    ("hds_cfr_delay.sv", "data"): "cfr default accuracy 1",
+    ("hds_cfr_regs", "control"): "cfr default registers 1",
+    ("hds_cfr_regs", "data"): "cfr default registers 1",
+    ("hds_cfr_top", "control"): "cfr default random 1",
+    ("hds_cfr_top", "data"): "cfr default random 1",
+})
+
 BASE_QUOTA = 2  # lines of each class per unit
 EXTRA_QUOTA = 1  # further lines of each class, from any unit
 
@@ -104,6 +135,22 @@ CONTROL_WORDS = {
 DATA_NAMES = {"start_d", "count_s2"}
 APB_CONTROL = {"psel", "penable", "pwrite", "pready", "pslverr"}
 
+# The engine adds the words of its epochs, peak decisions, CPG allocation,
+# bank closure, register access and events. Its peak and pulse records carry
+# the correction scalar beside their control fields, so those names alone do
+# not make a line control.
+ENGINE_CONTROL_WORDS = CONTROL_WORDS | {
+    "epoch", "peak", "test", "counts", "above", "record", "take", "free", "land", "hit",
+    "tapped", "closure", "reload", "missed", "overflow", "skipped", "started", "rise",
+    "write", "address", "addr", "paddr", "pready", "pslverr", "lane", "access", "transfer",
+    "error",
+}
+ENGINE_DATA_NAMES = {"detect_cancel_peak", "detect_cpg_peak", "peak_corr_q", "hold_data_q",
+                     "last_x_s", "line_write_data", "write_data", "pulse_value", "stage_value"}
+
+DESIGN_WORDS = {"separator": (CONTROL_WORDS, DATA_NAMES),
+                "engine": (ENGINE_CONTROL_WORDS, ENGINE_DATA_NAMES)}
+
 IDENTIFIER = re.compile(r"[A-Za-z_][A-Za-z0-9_]*")
 ENUM_DECLARATION = re.compile(r"^\s*\w+_e\s+(\w+)\s*;")
 
@@ -117,13 +164,14 @@ def enum_names(lines):
     return names
 
 
-def line_class(code, enums):
+def line_class(code, enums, design="separator"):
+    control_words, data_names = DESIGN_WORDS[design]
     for name in IDENTIFIER.findall(code):
-        if name in DATA_NAMES:
+        if name in data_names:
             continue
         if name in enums or name in APB_CONTROL:
             return "control"
-        if name[0].islower() and any(word in CONTROL_WORDS for word in name.split("_")):
+        if name[0].islower() and any(word in control_words for word in name.split("_")):
             return "control"
     return "data"
 
@@ -500,17 +548,29 @@ def random_source(seed, size=1 << 20):
     return b"".join(blocks)
 
 
-def unit_of(name):
-    for unit, patterns in UNIT_FILES.items():
+def unit_of(name, design="separator"):
+    for unit, patterns in DESIGN_UNITS[design].items():
         if any(fnmatch.fnmatch(name, pattern) for pattern in patterns):
             return unit
     return None
 
 
-def pool(root):
+def design_of(units):
+    """The one design that holds every unit of a draw."""
+    designs = {design for unit in units for design, unit_files in DESIGN_UNITS.items()
+               if unit in unit_files}
+    missing = [unit for unit in units if not any(unit in files for files in DESIGN_UNITS.values())]
+    if missing:
+        sys.exit(f"unknown units {', '.join(missing)}")
+    if len(designs) != 1:
+        sys.exit("the units of one draw must belong to one design")
+    return designs.pop()
+
+
+def pool(root, design="separator"):
     rows = []
     for name in sorted(os.listdir(os.path.join(root, "rtl"))):
-        unit = unit_of(name)
+        unit = unit_of(name, design)
         if unit is None or not name.endswith(".sv") or name.endswith("_pkg.sv"):
             continue
         path = os.path.join(root, "rtl", name)
@@ -521,7 +581,7 @@ def pool(root):
                 continue
             code = strip_comment(text)
             rows.append({"unit": unit, "file": f"rtl/{name}", "line": number, "old": text,
-                         "class": line_class(code, enums), "statement": statement,
+                         "class": line_class(code, enums, design), "statement": statement,
                          "enums": enums})
     return rows
 
@@ -542,17 +602,18 @@ def test_of(row):
     return TESTS.get((name, row["class"])) or TESTS[(row["unit"], row["class"])]
 
 
-def builds(root, row, settings):
-    """The fault elaborates in the default build."""
+def builds(root, row, settings, design):
+    """The fault elaborates in the default build of its design."""
     with tempfile.TemporaryDirectory() as folder:
         if not run_mutants.make_copy(root, row, folder):
             return False
         return run_mutants.elaborates(root, folder, "default", settings,
-                                      os.path.join(folder, "elab.log"))
+                                      os.path.join(folder, "elab.log"), design)
 
 
 def draw(root, candidates, seed, taken, units, base_quota, extra_quota):
     settings = run_mutants.make_settings(root)
+    design = design_of(units)
     by_key = {f"{row['file']}:{row['line']}": row for row in candidates}
     order = shuffle(sorted(by_key), seed)
     counts = {}
@@ -574,7 +635,7 @@ def draw(root, candidates, seed, taken, units, base_quota, extra_quota):
         else:
             continue
         row = dict(row, operator=fault[0], new=fault[1], test=test_of(row), line=str(row["line"]))
-        if not builds(root, row, settings):
+        if not builds(root, row, settings, design):
             print(f"skipped, does not elaborate: {row['file']}:{row['line']}  {row['new']}")
             if have >= base_quota:
                 extra_used[row["class"]] -= 1
@@ -679,7 +740,7 @@ def main():
     parser.add_argument("--add", action="store_true",
                         help="append a further draw to an existing table")
     parser.add_argument("--units", default=" ".join(UNIT_FILES),
-                        help="units of an added draw")
+                        help="units of an added draw, all of one design")
     parser.add_argument("--per-class", type=int, default=BASE_QUOTA,
                         help="lines of each class per unit in an added draw")
     parser.add_argument("--list-pool", action="store_true",
@@ -696,7 +757,7 @@ def main():
         drop_rows(os.path.join(args.root, args.table), args.drop.split(","), args.why)
         return 0
 
-    candidates = pool(args.root)
+    candidates = pool(args.root, design_of(args.units.split()))
     if args.list_pool:
         for row in candidates:
             print(f"{row['unit']:12} {row['class']:8} {row['file']}:{row['line']}  {row['old']}")

@@ -6,10 +6,12 @@
 
 A row's copy holds the whole of rtl/ with the one line changed, and its file
 lists point into the copy. The runner passes the copied lists to `make sim` by
-overriding RTL_F_<build> and SVA_F_<build> on the command line, so the tests,
-models and tool commands are those of the repository. Before the simulation
-the copy is elaborated with slang, and a copy that does not elaborate is
-reported as not building. The unchanged design runs each test once first,
+overriding RTL_F_<build> and SVA_F_<build> on the command line, or CFR_RTL_F
+and CFR_SVA_F for the benches of the crest-factor reduction engine, so the
+tests, models and tool commands are those of the repository. Before the
+simulation the copy is elaborated with slang from the top of its design, and
+a copy that does not elaborate is reported as not building. A Verilator bench
+is built from the copy before its run. The unchanged design runs each test once first,
 and a row whose test fails there cannot be judged.
 
 A row is killed when its test fails: a simulation that ends with HDS_RESULT
@@ -37,6 +39,22 @@ WINDOW = 300  # lines that a recorded line may have moved
 MAX_WAIVED = 2
 PASSING = {"killed", "equivalent", "waived"}
 TABLE_COLUMNS = ["id", "unit", "class", "file", "line", "operator", "test", "old", "new"]
+
+# Top, Makefile settings and overridden file lists of each design. Every bench
+# not named in BENCH_DESIGN tests the separator, and only the top bench builds
+# other than its default one.
+DESIGNS = {
+    "separator": {"top": "hds_top", "rtl": "RTL_F_{build}", "sva": "SVA_F_{build}",
+                  "params": "PARAMS_{build}", "lists": ("RTL_F_", "SVA_F_"),
+                  "builds": ("top",)},
+    "engine": {"top": "hds_cfr_top", "rtl": "CFR_RTL_F", "sva": "CFR_SVA_F",
+               "params": "CFR_PARAMS_{build}", "lists": ("CFR_RTL_F", "CFR_SVA_F"),
+               "builds": ("cfr", "vcfr")},
+}
+BENCH_DESIGN = {"cfr": "engine", "vcfr": "engine"}
+
+# Benches built by Verilator before their run, with their make target
+PREBUILT = {"vtop": "verilate", "vcfr": "verilate-cfr"}
 
 
 # ----------------------------------------------------------------------------
@@ -102,8 +120,8 @@ def read_tests(path):
 
 def make_settings(root):
     """File lists and parameters of each build, as the Makefile sets them."""
-    rule = ("mutant-settings: ; @echo $(foreach v,$(sort $(filter RTL_F_% SVA_F_% PARAMS_%,"
-            "$(.VARIABLES))),$(v)=$(subst $() ,:,$($(v))))")
+    rule = ("mutant-settings: ; @echo $(foreach v,$(sort $(filter RTL_F_% SVA_F_% PARAMS_% "
+            "CFR_RTL_F CFR_SVA_F CFR_PARAMS_%,$(.VARIABLES))),$(v)=$(subst $() ,:,$($(v))))")
     result = subprocess.run(["make", "-s", "--no-print-directory", f"--eval={rule}",
                              "mutant-settings"], cwd=root, capture_output=True, text=True,
                             check=False)
@@ -168,13 +186,23 @@ def make_copy(root, row, folder):
     return True
 
 
-def elaborates(root, folder, build, settings, log):
+def design_build(test):
+    """Design and build that a regression line runs."""
+    bench, build = test.split()[:2]
+    design = BENCH_DESIGN.get(bench, "separator")
+    if bench not in DESIGNS[design]["builds"]:
+        build = "default"
+    return design, build
+
+
+def elaborates(root, folder, build, settings, log, design="separator"):
     """slang elaborates the copy's build without error."""
-    lists = settings[f"RTL_F_{build}"] + settings[f"SVA_F_{build}"]
-    command = ["slang", "--top", "hds_top", "-q"]
+    names = DESIGNS[design]
+    lists = settings[names["rtl"].format(build=build)] + settings[names["sva"].format(build=build)]
+    command = ["slang", "--top", names["top"], "-q"]
     for item in lists:
         command += ["-f", os.path.join(folder, item) if folder else item]
-    for parameter in settings.get(f"PARAMS_{build}", []):
+    for parameter in settings.get(names["params"].format(build=build), []):
         command += ["-G", parameter]
     with open(log, "w", encoding="utf-8") as handle:
         result = subprocess.run(command, cwd=root, stdout=handle, stderr=subprocess.STDOUT,
@@ -187,15 +215,33 @@ def elaborates(root, folder, build, settings, log):
 # ----------------------------------------------------------------------------
 def run_test(root, test, check, folder, overrides, timeout):
     """Runs one regression line. Returns (verdict, seconds), the verdict one
-    of pass, fail, timeout and no-result."""
+    of pass, fail, timeout, no-result and no-build."""
     bench, build, name, seed = test.split()
     out = os.path.abspath(os.path.join(folder, "out"))
     os.makedirs(out, exist_ok=True)
+    settings = [f"{key}={value}" for key, value in overrides.items()]
+    start = time.time()
+
+    # A Verilator bench is built from the copy first, and a failed build is no kill
+    if bench in PREBUILT:
+        command = ["make", "-s", PREBUILT[bench], f"BUILD={build}",
+                   f"BUILD_DIR={os.path.abspath(folder)}"] + settings
+        with open(os.path.join(folder, "build.log"), "w", encoding="utf-8") as handle:
+            try:
+                result = subprocess.run(command, cwd=root, stdout=handle,
+                                        stderr=subprocess.STDOUT, check=False, timeout=3600)
+            except subprocess.TimeoutExpired:
+                return "no-build", time.time() - start
+        if result.returncode != 0:
+            return "no-build", time.time() - start
+
     command = ["make", "-s", "sim", f"BENCH={bench}", f"BUILD={build}", f"TEST={name}",
                f"SEED={seed}", f"OUT={out}", f"BUILD_DIR={os.path.abspath(folder)}"]
-    command += [f"{key}={value}" for key, value in overrides.items()]
+    command += settings
+    # Tests named random_init start the design from a random two-state value
+    if name.startswith("random_init"):
+        command.append("RANDOM_STATE=1")
     log = os.path.join(folder, "sim.log")
-    start = time.time()
     with open(log, "w", encoding="utf-8") as handle:
         try:
             process = subprocess.Popen(command, cwd=root, stdout=handle,
@@ -224,16 +270,15 @@ def run_mutant(root, row, folder, settings, tests, baseline, keep):
     os.makedirs(folder, exist_ok=True)
     if not make_copy(root, row, folder):
         return "line-gone", 0.0
-    bench, build = row["test"].split()[:2]
-    if bench != "top":
-        build = "default"
+    design, build = design_build(row["test"])
     try:
-        if not elaborates(root, folder, build, settings, os.path.join(folder, "elab.log")):
+        if not elaborates(root, folder, build, settings, os.path.join(folder, "elab.log"),
+                          design):
             return "no-build", 0.0
         overrides = {}
-        for key in ("RTL_F", "SVA_F"):
+        for key in DESIGNS[design]["lists"]:
             for name in settings:
-                if name.startswith(key + "_"):
+                if name.startswith(key):
                     overrides[name] = " ".join(os.path.join(os.path.abspath(folder), item)
                                                for item in settings[name])
         timeout = max(60.0, 10.0 * baseline)
@@ -243,7 +288,7 @@ def run_mutant(root, row, folder, settings, tests, baseline, keep):
         if not keep:
             shutil.rmtree(os.path.join(folder, "rtl"), ignore_errors=True)
     states = {"fail": "killed", "pass": "survived", "timeout": "timeout",
-              "no-result": "no-result"}
+              "no-result": "no-result", "no-build": "no-build"}
     return states[verdict], seconds
 
 
@@ -295,12 +340,11 @@ def main():
     os.makedirs(build_dir, exist_ok=True)
 
     # The unchanged design must elaborate and pass every test used
-    builds = sorted({"default" if row["test"].split()[0] != "top" else row["test"].split()[1]
-                     for row in rows})
-    for build in builds:
-        if not elaborates(root, "", build, settings,
-                          os.path.join(build_dir, f"elab-{build}.log")):
-            sys.exit(f"the unchanged design does not elaborate ({build} build)")
+    builds = sorted({design_build(row["test"]) for row in rows})
+    for design, build in builds:
+        name = f"elab-{build}.log" if design == "separator" else f"elab-{design}-{build}.log"
+        if not elaborates(root, "", build, settings, os.path.join(build_dir, name), design):
+            sys.exit(f"the unchanged {design} does not elaborate ({build} build)")
     used = sorted({row["test"] for row in rows if row["test"] in tests})
     baseline = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
