@@ -112,3 +112,77 @@ NR-3    low       Gain 2 at 1/64 of gain 1, or reference 2 at      None. The two
                   16-bit magnitude leave the weaker angle 5 to 8   amplitude, and the stated branch mismatch is
                   LSB off, past the accuracy table.                1 dB, so neither case arises in the block.
 ======  ========  ===============================================  ===============================================  ====================================
+
+Review of the crest-factor reduction engine
+===========================================
+
+The engine's part of the architecture was reviewed the same way before its
+design began, by a reader who had no part in it. The reader worked cases
+through the plan at limits, errors and mode changes and recounted the latency
+budget, which became the plan's figure of about 89 cycles a stage. The table
+gives each fault shown, its fix, and the test that covers it. The tests are
+those of the engine's bench in the regression list. CFR-6 was found later,
+while the epoch rule was specified, and is fixed in the specification.
+
+======  ========  ===============================================  ===============================================  ====================================
+ID      Severity  Failing case                                     Fix                                              Covered by
+======  ========  ===============================================  ===============================================  ====================================
+CFR-1   high      The main-path delay line keeps about 86 slots    The valid, tag and epoch bits travel in a        ``cfr reset_traffic``,
+                  with their valid bits in storage that reset      reset shift register beside the line, and data   ``cfr random_init``, the top
+                  leaves alone. After a three-cycle reset in       read back for a slot that is not valid is        checker's assertion on
+                  mid-traffic about 85 old beats reach the         forced to zero.                                  ``m_axis_tvalid`` after reset
+                  separator, and from power-up the valid bits
+                  are unknown.
+CFR-2   medium    A beat sits in the output register while the     A hold register keeps the beat presented until   ``cfr tready_low_one``,
+                  separator is in reset with tready low. The next  it is accepted. Valid slots that arrive while    ``cfr tready_low_many``,
+                  slot overwrites it, so tvalid falls without a    it is full are dropped, counted and set          ``chain chain_reset``
+                  handshake or tdata changes under tvalid.         OVERFLOW.
+CFR-3   medium    Every stage disabled, input I = -32768,          A slot that received no tap leaves its stage     ``cfr bypass``
+                  Q = 100. The symmetric limit turns I into        unchanged and sets no flag.
+                  -32767 and raises SATURATED, so the bypass is
+                  not bit for bit.
+CFR-4   medium    A burst ends on a peak with A = 26,000 against   An epoch number counts the rises of the enable.  ``cfr enable_epoch``
+                  T = 18,426, and the enable is cleared and set.   Every slot and CPG carries it, taps land only
+                  The next burst starts 4 samples later, and taps  on their own epoch, and the peak test counts a
+                  4 to 32 of the old pulse move its first sample   neighbour of another epoch as zero.
+                  by about 1,700 LSB.
+CFR-5   medium    A peak of (16,000, 12,000) cut to T = 18,426     Each later stage is programmed at its            ``cfr isolated_peak``,
+                  leaves at 18,426.4 after per-rail rounding and   predecessor's threshold plus the stated          ``cfr skips_5db``
+                  is still a local maximum, so a second stage      rounding bound of 2 LSB, and the CPG count of
+                  with the same threshold spends a CPG for 65      the no-skip target is taken from the bit-exact
+                  cycles on a 0.4 LSB correction.                  model and the RTL.
+CFR-6   medium    One epoch bit, a peak at the end of a burst,     The epoch is a 4-bit count. Because the enable   ``cfr enable_epoch``
+                  and the enable cleared, set, cleared and set     can rise at most once in four cycles, bursts
+                  again within 20 cycles. The third burst has the  with equal numbers are at least 64 slots apart,
+                  first one's epoch bit, and the old pulse's late  more than the 32 slots a pulse reaches.
+                  taps land on it.
+======  ========  ===============================================  ===============================================  ====================================
+
+Review of the engine's specification
+====================================
+
+The engine's specification was reviewed the same way by a reader who had no
+part in it and read no RTL. The reader modelled the arithmetic section,
+recounted the latency, closure, epoch and width budgets, and worked requests
+that meet through the register section. The table gives each fault shown, its
+fix, and the test that covers it.
+
+======  ========  ===============================================  ===============================================  ====================================
+ID      Severity  Failing case                                     Fix                                              Covered by
+======  ========  ===============================================  ===============================================  ====================================
+ER-1    medium    One stage at T = 8,000 with eight peaks two      The 4 LSB and 1 LSB RMS figures are stated for   ``cfr accuracy``,
+                  slots apart. The errors of the eight correction  the seeded test waveform, and the per-slot       ``cfr targets_7db``,
+                  scalars add on the slot between them, which      bound that grows with the overlapping taps is    known issues in the README
+                  leaves 4.09 LSB against the double-precision     stated beside them.
+                  reference, past an unconditional 4 LSB.
+ER-2    low       A shadow register read while the bank is         None in the logic, as in the separator. The      ``cfr held_writes``
+                  closed returns the old set. A read-modify-write  specification tells software to read a shadow
+                  then writes the old threshold back, and the      for a read-modify-write only while CLOSED is
+                  next swap publishes it.                          low.
+ER-3    low       ARM shares byte lane 0 of CTRL with ENABLE, so   None in the logic, as in the separator. ARM      ``cfr registers``
+                  a write of ARM alone clears ENABLE and stops     and DISARM read as zero, and the specification
+                  the input in mid-frame.                          says that a read-modify-write keeps ENABLE.
+ER-4    low       The requests table called a write "in the swap   The row names the access phase, which must end   ``cfr held_writes``
+                  cycle" held, while the strobe row publishes a    after edge s for the write to be held.
+                  write that completes at edge s.
+======  ========  ===============================================  ===============================================  ====================================

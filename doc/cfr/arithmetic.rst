@@ -158,5 +158,14 @@ A double-precision reference of the method, given the same input and the same
 peaks (the slots whose peaks took a CPG in each stage), computes for each
 peak c = x(n) (1 - T / \|x(n)\|) from its own stage input, and
 y(m) = x(m) - sum of c p(\|m - n\|) / 16384 over the peaks whose taps land on
-m, limited to +-32767 only where a tap landed. The engine's output stays within
-4 LSB of it on each rail, and within 1 LSB RMS.
+m, limited to +-32767 only where a tap landed.
+
+On the seeded OFDM-like 64-QAM test waveform (RMS envelope 12 dB below full
+scale, thresholds from 5 dB above the RMS up), the engine's output stays within
+4 LSB of the reference on each rail, and within 1 LSB RMS over the valid beats.
+The bound is not general. Each correction scalar is within about 1.25 LSB of
+its exact value per rail, and where several pulses overlap on one slot, their
+errors add, weighted by the taps. A slot of one stage can therefore differ by
+up to about 0.5 + 1.25 W LSB per rail, where W is the sum of \|p\| / 16384
+over the taps that landed on it. With the test pulse and eight peaks two slots
+apart (W = 3.45) an input can be built that leaves one slot 4.1 LSB off.

@@ -57,7 +57,9 @@ Control
 ~~~~~~~
 
 The control register's fields are listed in the table below. ARM and DISARM
-are commands and read as zero. A write with both set arms.
+are commands and read as zero, so a read-modify-write of CTRL that sets ARM
+keeps ENABLE as it is. A write of ARM alone clears ENABLE. A write with both
+ARM and DISARM set arms.
 
 =====  ========  ======  ======================================================
 Bits   Field     Access  Function
@@ -211,8 +213,10 @@ is held, and a held write completes and lands at edge s + C + 1 at the
 earliest, on top of the reloaded copy. A write that completes at edge s lands
 before the swap and is published by it. Reads never wait, and a shadow
 register read while the bank is closed returns the copy that is not active,
-which is the old active set until the reload. The first strobe that can swap
-again is sampled at edge s + C + 1.
+which is the old active set until the reload. A read-modify-write of a shadow
+register must therefore read it while CLOSED is low, or it writes back a value
+of the old set. The first strobe that can swap again is sampled at edge
+s + C + 1.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -227,7 +231,7 @@ Strobe and ARM write at edge s                      the strobe is armed and swap
 Strobe and DISARM write at edge s                   the strobe is not armed, nothing swaps, no MISSED
 Strobe and shadow write at edge s                   the write lands and the swap publishes it
 Strobe while the bank is closed                     MISSED, stays armed
-APB write to the shadow in the swap cycle           held, lands on the reloaded copy
+Shadow write whose access phase ends after edge s   held, lands on the reloaded copy
 APB write held until the reload                     lands at edge s + C + 1
 Swap at the edge of an underflow                    both happen, the gap slot's tag is not used
 ENABLE cleared at the edge of a beat                the beat is accepted and leaves normally
