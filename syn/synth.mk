@@ -28,6 +28,27 @@ SYN_UNITS_default  := $(SYN_UNITS_phase) \
                       g_cal/u_cal=hds_cal
 
 # ----------------------------------------------------------------------------
+# Crest-factor reduction engine
+# ----------------------------------------------------------------------------
+# Its delay lines are register arrays below the macro size, so neither build
+# has a macro. The units of each stage sit in a generate block of the top.
+SYN_CFR_TOP    := hds_cfr_top
+SYN_CFR_SDC    := syn/hds_cfr.sdc
+
+SYN_CFR_MACROS_default := 0
+SYN_CFR_MACROS_single  := 0
+
+cfr_stage_units = g_stage[$(1)]/u_stage/u_detect=hds_cfr_detect \
+                  g_stage[$(1)]/u_stage/u_cancel=hds_cfr_cancel \
+                  g_stage[$(1)]/u_stage/u_delay=hds_cfr_delay
+
+SYN_CFR_UNITS_single  := $(call cfr_stage_units,0) \
+                         u_regs=hds_cfr_regs
+SYN_CFR_UNITS_default := $(call cfr_stage_units,0) \
+                         $(call cfr_stage_units,1) \
+                         u_regs=hds_cfr_regs
+
+# ----------------------------------------------------------------------------
 # Process kit
 # ----------------------------------------------------------------------------
 # The standard cells come first because the first library sets the units.
@@ -36,6 +57,8 @@ SYN_CELL_LIB   := $(SYN_KIT)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.l
 SYN_MACRO_LIBS := $(SYN_KIT)/sg13g2_sram/lib/RM_IHPSG13_2P_256x32_c2_bm_bist_slow_1p08V_125C.lib
 SYN_LIBS_default := $(SYN_CELL_LIB) $(SYN_MACRO_LIBS)
 SYN_LIBS_phase   := $(SYN_CELL_LIB)
+SYN_CFR_LIBS_default := $(SYN_CELL_LIB)
+SYN_CFR_LIBS_single  := $(SYN_CELL_LIB)
 SYN_LEFS       := $(SYN_KIT)/sg13g2_stdcell/lef/sg13g2_tech.lef
 
 # Cells that the kit's OpenROAD platform bars are barred here too
