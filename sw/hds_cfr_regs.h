@@ -33,7 +33,7 @@
  * Reset values
  * ---------------------------------------------------------------------------- */
 #define HDS_CFR_ID_VALUE                0x48444346u  /* "HDCF" */
-#define HDS_CFR_VERSION_VALUE           0x00000001u  /* 0.1 */
+#define HDS_CFR_VERSION_VALUE           0x00010000u  /* 1.0 */
 #define HDS_CFR_BUILD_DEFAULT           0x00B42082u
 #define HDS_CFR_BUILD_SINGLE_STAGE      0x005B2041u
 #define HDS_CFR_STAGE_RESET             0x0000FFFFu  /* disabled, threshold 0xFFFF */

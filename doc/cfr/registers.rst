@@ -17,7 +17,7 @@ pulse taps k = 0 to M.
 Address         Name                Access  Reset         Content
 ==============  ==================  ======  ============  ==========================================
 0x000           ID                  RO      0x4844_4346   Block identifier, "HDCF" in ASCII
-0x004           VERSION             RO      0x0000_0001   Major version in 31:16, minor in 15:0 (0.1)
+0x004           VERSION             RO      0x0001_0000   Major version in 31:16, minor in 15:0 (1.0)
 0x008           BUILD               RO      see below     Build parameters and latency
 0x010           CTRL                RW      0x0000_0000   Enable, arm, disarm
 0x014           STATUS              W1C     0x0000_0000   Sticky status

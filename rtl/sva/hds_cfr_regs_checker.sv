@@ -58,7 +58,7 @@ module hds_cfr_regs_checker
   localparam logic [ApbAddrWidth-1:0] AddrPulseActive = 12'h200;
 
   localparam logic [ApbDataWidth-1:0] IdValue = 32'h4844_4346;
-  localparam logic [ApbDataWidth-1:0] VersionValue = 32'h0000_0001;
+  localparam logic [ApbDataWidth-1:0] VersionValue = 32'h0001_0000;
   localparam logic [ApbDataWidth-1:0] BuildValue = {
     16'(Latency), 2'b00, 6'(HalfLength), 4'(Cpgs), 2'b00, 2'(Stages)
   };

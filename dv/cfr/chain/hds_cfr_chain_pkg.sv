@@ -58,7 +58,7 @@ package hds_cfr_chain_pkg;
   localparam bit [11:0] CfrRegPulseActive   = 12'h200;
 
   localparam bit [31:0] CfrIdValue          = 32'h4844_4346;
-  localparam bit [31:0] CfrVersionValue     = 32'h0000_0001;
+  localparam bit [31:0] CfrVersionValue     = 32'h0001_0000;
   localparam bit [31:0] CfrBuildValue       = {16'(CfrLatency), 2'b00, 6'(CfrHalfLength),
                                                4'(CfrCpgs), 2'b00, 2'(CfrStages)};
 

@@ -23,7 +23,7 @@ localparam bit [11:0] RegPulseActive   = 12'h200;
 // Fields
 // ----------------------------------------------------------------------------
 localparam bit [31:0] IdValue      = 32'h4844_4346;
-localparam bit [31:0] VersionValue = 32'h0000_0001;
+localparam bit [31:0] VersionValue = 32'h0001_0000;
 
 localparam bit [31:0] CtrlEnable = 32'h1;
 localparam bit [31:0] CtrlArm    = 32'h4;
