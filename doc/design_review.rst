@@ -147,10 +147,10 @@ CFR-4   medium    A burst ends on a peak with A = 26,000 against   An epoch numb
                   4 to 32 of the old pulse move its first sample   neighbour of another epoch as zero.
                   by about 1,700 LSB.
 CFR-5   medium    A peak of (16,000, 12,000) cut to T = 18,426     Each later stage is programmed at its            ``cfr isolated_peak``,
-                  leaves at 18,426.4 after per-rail rounding and   predecessor's threshold plus the stated          ``cfr skips_5db``
-                  is still a local maximum, so a second stage      rounding bound of 2 LSB, and the CPG count of
-                  with the same threshold spends a CPG for 65      the no-skip target is taken from the bit-exact
-                  cycles on a 0.4 LSB correction.                  model and the RTL.
+                  leaves at 18,426.4 after per-rail rounding and   predecessor's threshold plus 3, the stated       ``cfr skips_5db``
+                  is still a local maximum, so a second stage      rounding bound of 2.5 LSB rounded up, and the
+                  with the same threshold spends a CPG for 65      CPG count of the no-skip target is taken from
+                  cycles on a 0.4 LSB correction.                  the bit-exact model and the RTL.
 CFR-6   medium    One epoch bit, a peak at the end of a burst,     The epoch is a 4-bit count. Because the enable   ``cfr enable_epoch``
                   and the enable cleared, set, cleared and set     can rise at most once in four cycles, bursts
                   again within 20 cycles. The third burst has the  with equal numbers are at least 64 slots apart,
@@ -164,8 +164,9 @@ Review of the engine's specification
 The engine's specification was reviewed the same way by a reader who had no
 part in it and read no RTL. The reader modelled the arithmetic section,
 recounted the latency, closure, epoch and width budgets, and worked requests
-that meet through the register section. The table gives each fault shown, its
-fix, and the test that covers it.
+that meet through the register section. ER-5 was found while the bit-exact
+model was written from the specification. The table gives each fault shown,
+its fix, and the test that covers it.
 
 ======  ========  ===============================================  ===============================================  ====================================
 ID      Severity  Failing case                                     Fix                                              Covered by
@@ -185,4 +186,8 @@ ER-3    low       ARM shares byte lane 0 of CTRL with ENABLE, so   None in the l
 ER-4    low       The requests table called a write "in the swap   The row names the access phase, which must end   ``cfr held_writes``
                   cycle" held, while the strobe row publishes a    after edge s for the write to be held.
                   write that completes at edge s.
+ER-5    medium    Input (31,467, 28,018) as an isolated peak at    The bound is 2.5 LSB, and later stages are       ``cfr isolated_peak``,
+                  T = 6,211 leaves 2.10 LSB below T, outside the   programmed 3 LSB above their predecessor.        ``cfr targets_7db``,
+                  stated bound of 2 LSB, because the magnitude's                                                    ``cfr skips_5db``
+                  rounding and the per-rail rounding add.
 ======  ========  ===============================================  ===============================================  ====================================

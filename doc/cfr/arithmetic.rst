@@ -125,15 +125,16 @@ Rounding bound of an isolated peak
 ----------------------------------
 
 When a peak's pulse has p(0) = 1.0 (0x4000), no other tap lands on its slot,
-and no rail saturates, the slot leaves with a magnitude within 2 LSB of T:
+and no rail saturates, the slot leaves with a magnitude within 2.5 LSB of T:
 
-  T - 2 < sqrt(y_I(n)^2 + y_Q(n)^2) < T + 2.
+  T - 2.5 < sqrt(y_I(n)^2 + y_Q(n)^2) < T + 2.5.
 
 The bound covers the quantization of A, the rounding of u_0 and of the CORDIC
 shifts, the angle left after eighteen iterations, and the per-rail rounding of
-the output. A later stage is therefore programmed at its predecessor's
-threshold plus 2, so that it does not spend a CPG on a peak that the earlier
-stage has already cut to T.
+the output. The largest departures found by a search over the inputs are
+-2.10 and +2.05 LSB. A later stage is therefore programmed at its
+predecessor's threshold plus 3, the bound rounded up to a whole LSB, so that it
+does not spend a CPG on a peak that the earlier stage has already cut to T.
 
 Event edges
 -----------
@@ -158,7 +159,9 @@ A double-precision reference of the method, given the same input and the same
 peaks (the slots whose peaks took a CPG in each stage), computes for each
 peak c = x(n) (1 - T / \|x(n)\|) from its own stage input, and
 y(m) = x(m) - sum of c p(\|m - n\|) / 16384 over the peaks whose taps land on
-m, limited to +-32767 only where a tap landed.
+m, limited to +-32767 only where a tap landed. The formula holds for every
+shared peak, also where a later stage's double-precision input at the peak is
+at or below T, which gives a small correction of the opposite sign.
 
 On the seeded OFDM-like 64-QAM test waveform (RMS envelope 12 dB below full
 scale, thresholds from 5 dB above the RMS up), the engine's output stays within

@@ -161,7 +161,7 @@ class hds_cfr_chain_test;
 
   // --------------------------------------------------------------------------
   // Settings: stage 1 at 7 dB above the input RMS, each later stage at its
-  // predecessor's threshold plus the isolated-peak rounding bound of 2 LSB,
+  // predecessor's threshold plus 3 LSB, the isolated-peak rounding bound of 2.5 LSB rounded up,
   // and matched branches with a1 + a2 0.5 dB above stage 1
   // --------------------------------------------------------------------------
   function void choose_settings();
@@ -170,7 +170,7 @@ class hds_cfr_chain_test;
     enables    = new[CfrStages];
     thresholds[0] = 16'(int'($floor(input_rms * $pow(10.0, 7.0 / 20.0) + 0.5)));
     for (int stage = 0; stage < CfrStages; stage++) begin
-      if (stage > 0) thresholds[stage] = thresholds[stage - 1] + 16'd2;
+      if (stage > 0) thresholds[stage] = thresholds[stage - 1] + 16'd3;
       enables[stage] = 1'b1;
     end
     total     = real'(thresholds[0]) * $pow(10.0, 0.5 / 20.0);

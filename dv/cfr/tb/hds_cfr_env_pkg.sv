@@ -29,7 +29,7 @@ package hds_cfr_env_pkg;
   localparam real         FirstEdge         = 6.25;   // ns, first rising edge
   localparam real         RealMaxLsb        = 4.0;
   localparam real         RealRmsLsb        = 1.0;
-  localparam real         IsolatedBoundLsb  = 2.0;
+  localparam real         IsolatedBoundLsb  = 2.5;
   localparam int unsigned RmsMinimumSamples = 256;
   localparam int unsigned ErrorTextLimit    = 200;
   localparam real         TwoPi             = 6.283185307179586;

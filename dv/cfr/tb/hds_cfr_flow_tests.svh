@@ -27,7 +27,7 @@ class hds_cfr_accuracy_test extends hds_cfr_test;
       threshold = hds_cfr_stimulus::threshold_db(waveform_rms, real'(threshold_tenth_db) / 10.0);
       first     = $urandom_range(0, waveform.size() > beats ? waveform.size() - beats : 0);
       note($sformatf({"segment %0d: beats %0d to %0d, T %0d (%.1f dB above the RMS), ",
-                      "later stages +2"},
+                      "later stages +3"},
                      segment, first, first + beats - 1, threshold,
                      real'(threshold_tenth_db) / 10.0));
       env.program_bank(cascade(threshold));
@@ -69,7 +69,7 @@ class hds_cfr_waveform_test extends hds_cfr_test;
     load_pulse_file();
     load_waveform();
     threshold = hds_cfr_stimulus::threshold_db(waveform_rms, threshold_db);
-    note($sformatf("T %0d LSB (%.1f dB above %.1f LSB RMS), later stages T + 2", threshold,
+    note($sformatf("T %0d LSB (%.1f dB above %.1f LSB RMS), later stages T + 3", threshold,
                    threshold_db, waveform_rms));
     env.program_bank(cascade(threshold), 1'b1);
     env.monitor.add_listener(probe);

@@ -13,7 +13,7 @@ class hds_cfr_peak_test extends hds_cfr_test;
   bit [31:0]         role_word[$];
 
   localparam int RoleBackground = 0;  // checked by the scoreboard alone
-  localparam int RolePeak       = 1;  // isolated peak, magnitude within 2 LSB of T
+  localparam int RolePeak       = 1;  // isolated peak, magnitude within 2.5 LSB of T
   localparam int RoleUnchanged  = 2;  // leaves exactly as it entered
   localparam int RoleExact      = 3;  // leaves as the word given
 
@@ -97,7 +97,7 @@ class hds_cfr_peak_test extends hds_cfr_test;
 endclass
 
 // ----------------------------------------------------------------------------
-// isolated_peak: an isolated peak leaves with magnitude within 2 LSB of T
+// isolated_peak: an isolated peak leaves with magnitude within 2.5 LSB of T
 // ----------------------------------------------------------------------------
 class hds_cfr_isolated_peak_test extends hds_cfr_peak_test;
   function new();
@@ -216,7 +216,7 @@ class hds_cfr_full_scale_peak_test extends hds_cfr_peak_test;
     check_roles("-32768 at a zero of the pulse");
     env.apb.read_expect(RegStatus, 32'h2, 32'h2, "SATURATED from a tap of value zero");
 
-    // Both stages on: the second at T + 2 spends nothing on the cut peaks
+    // Both stages on: the second at T + 3 spends nothing on the cut peaks
     if (env.cfg.stages > 1) begin
       env.program_bank(cascade(16'd16000), 1'b1);
       clear_roles();
@@ -252,7 +252,7 @@ class hds_cfr_zero_sample_test extends hds_cfr_peak_test;
     env.drain();
     expect_counts(0, 0, 0, "zeros alone");
 
-    // One small sample among zeros is a peak at T = 0 and leaves within 2 LSB of 0
+    // One small sample among zeros is a peak at T = 0 and leaves within 2.5 LSB of 0
     repeat (6) begin
       send(hds_cfr_stimulus::pack($urandom_range(1, 3), $urandom_range(0, 3)), RolePeak, 16'd0);
       repeat (spacing) send(32'h0);

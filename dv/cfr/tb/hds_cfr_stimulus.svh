@@ -111,11 +111,11 @@ class hds_cfr_setting;
     foreach (taps[k]) taps[k] = k < pulse.size() ? pulse[k] : 16'h0;
   endfunction
 
-  // Stage 1 at the threshold, each later stage 2 LSB above the one before
+  // Stage 1 at the threshold, each later stage 3 LSB above the one before
   function void cascade(bit [15:0] first, int unsigned stages);
     for (int stage = 0; stage < int'(MaxStages); stage++) begin
       enable[stage]    = stage < int'(stages);
-      threshold[stage] = 16'(int'(first) + 2 * stage > 65535 ? 65535 : int'(first) + 2 * stage);
+      threshold[stage] = 16'(int'(first) + 3 * stage > 65535 ? 65535 : int'(first) + 3 * stage);
     end
   endfunction
 

@@ -196,7 +196,7 @@ class hds_cfr_test extends hds_cfr_base_test;
                    20.0 * $log10(32767.0 / (waveform_rms > 0.0 ? waveform_rms : 1.0))));
   endtask
 
-  // Test pulse with the given thresholds, stage 1 at first and later stages 2 LSB apart
+  // Test pulse with the given thresholds, stage 1 at first and later stages 3 LSB apart
   function hds_cfr_setting cascade(bit [15:0] first, int unsigned stages = 0);
     hds_cfr_setting setting = new();
     setting.set_taps(pulse);
