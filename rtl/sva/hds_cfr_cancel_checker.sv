@@ -10,22 +10,23 @@ module hds_cfr_cancel_checker
 ) (
     // The checker reads only some fields of the structs
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                                             clk,
-    input logic                                             rst_n,
-    input hds_cfr_peak_t                                    detect_cancel_peak,
-    input hds_cfr_side_t                                    stage_cancel_side,
-    input logic signed   [RoundWidth-1:0]                   cancel_stage_corr_i,
-    input logic signed   [RoundWidth-1:0]                   cancel_stage_corr_q,
-    input logic                                             cancel_stage_hit,
-    input logic                                             cancel_stage_peak,
-    input logic                                             cancel_stage_skipped,
+    input logic                                                           clk,
+    input logic                                                           rst_n,
+    input hds_cfr_peak_t                                                  detect_cancel_peak,
+    input logic          [           1:0][    HalfLength:0][TapWidth-1:0] regs_cancel_pulse,
+    input hds_cfr_side_t                                                  stage_cancel_side,
+    input logic signed   [RoundWidth-1:0]                                 cancel_stage_corr_i,
+    input logic signed   [RoundWidth-1:0]                                 cancel_stage_corr_q,
+    input logic                                                           cancel_stage_hit,
+    input logic                                                           cancel_stage_peak,
+    input logic                                                           cancel_stage_skipped,
     // Internals of the unit
-    input logic          [      Cpgs-1:0]                   cpg_cancel_busy,
-    input logic          [      Cpgs-1:0]                   cpg_cancel_last,
-    input logic          [      Cpgs-1:0]                   cancel_cpg_take,
-    input logic          [      Cpgs-1:0]                   cpg_sum_hit_s3,
-    input logic          [      Cpgs-1:0][ProductWidth-1:0] cpg_sum_product_i_s3,
-    input logic          [      Cpgs-1:0][ProductWidth-1:0] cpg_sum_product_q_s3
+    input logic          [      Cpgs-1:0]                                 cpg_cancel_busy,
+    input logic          [      Cpgs-1:0]                                 cpg_cancel_last,
+    input logic          [      Cpgs-1:0]                                 cancel_cpg_take,
+    input logic          [      Cpgs-1:0]                                 cpg_sum_hit_s3,
+    input logic          [      Cpgs-1:0][ProductWidth-1:0]               cpg_sum_product_i_s3,
+    input logic          [      Cpgs-1:0][ProductWidth-1:0]               cpg_sum_product_q_s3
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -33,20 +34,28 @@ module hds_cfr_cancel_checker
   localparam int unsigned RemainingWidth = $clog2(Taps + 1);
   localparam int unsigned CpgLatency = 3;  // land cycle to the registered product
   localparam int unsigned SettledWidth = $clog2(SumLatency + 1);
+  localparam int unsigned TapIndexWidth = $clog2(Taps);
+
+  typedef logic signed [CorrWidth-1:0] corr_t;
+  typedef logic signed [ProductWidth-1:0] product_t;
 
   // --------------------------------------------------------------------------
   // Reference state
   // --------------------------------------------------------------------------
-  // Each CPG's remaining taps and epoch, driven only by the takes, and the
-  // edges since reset, up to SumLatency
-  logic [RemainingWidth-1:0] remaining_q  [Cpgs];
-  logic [    EpochWidth-1:0] epoch_q      [Cpgs];
-  logic [          Cpgs-1:0] model_busy;
-  logic [          Cpgs-1:0] model_last;
-  logic [          Cpgs-1:0] model_free;
-  logic [          Cpgs-1:0] model_lowest;
-  logic [          Cpgs-1:0] model_land;
-  logic [  SettledWidth-1:0] settled_q;
+  // Each CPG's remaining taps, epoch, copy and scalar, driven only by the
+  // takes, and the edges since reset, up to SumLatency
+  logic  [RemainingWidth-1:0]                   remaining_q     [Cpgs];
+  logic  [    EpochWidth-1:0]                   epoch_q         [Cpgs];
+  logic                                         tag_q           [Cpgs];
+  corr_t                                        peak_corr_q     [Cpgs] [2];
+  logic  [          Cpgs-1:0][ProductWidth-1:0] model_product_i;
+  logic  [          Cpgs-1:0][ProductWidth-1:0] model_product_q;
+  logic  [          Cpgs-1:0]                   model_busy;
+  logic  [          Cpgs-1:0]                   model_last;
+  logic  [          Cpgs-1:0]                   model_free;
+  logic  [          Cpgs-1:0]                   model_lowest;
+  logic  [          Cpgs-1:0]                   model_land;
+  logic  [  SettledWidth-1:0]                   settled_q;
 
   for (genvar cpg = 0; cpg < Cpgs; cpg++) begin : g_model
     always_ff @(posedge clk or negedge rst_n) begin
@@ -65,6 +74,30 @@ module hds_cfr_cancel_checker
     assign model_last[cpg] = remaining_q[cpg] == RemainingWidth'(1'b1);
     assign model_land[cpg] = model_busy[cpg] && stage_cancel_side.valid &&
         (stage_cancel_side.epoch == epoch_q[cpg]);
+
+    // Products of the tap that lands, from the simulator's own multiply
+    always_ff @(posedge clk) begin
+      if (cancel_cpg_take[cpg]) begin
+        tag_q[cpg]    <= detect_cancel_peak.tag;
+        peak_corr_q[cpg][0] <= detect_cancel_peak.c_i;
+        peak_corr_q[cpg][1] <= detect_cancel_peak.c_q;
+      end
+    end
+
+    logic     [TapIndexWidth-1:0] tap_index;
+    logic     [TapIndexWidth-1:0] distance;
+    product_t                     tap;
+    product_t                     product_i;
+    product_t                     product_q;
+
+    assign tap_index = TapIndexWidth'(Taps - remaining_q[cpg]);
+    assign distance = (tap_index < TapIndexWidth'(HalfLength)) ?
+        TapIndexWidth'(HalfLength) - tap_index : tap_index - TapIndexWidth'(HalfLength);
+    assign tap = ProductWidth'($signed(regs_cancel_pulse[tag_q[cpg]][distance]));
+    assign product_i = ProductWidth'(peak_corr_q[cpg][0]) * tap;
+    assign product_q = ProductWidth'(peak_corr_q[cpg][1]) * tap;
+    assign model_product_i[cpg] = model_land[cpg] ? $unsigned(product_i) : '0;
+    assign model_product_q[cpg] = model_land[cpg] ? $unsigned(product_q) : '0;
   end
 
   assign model_free   = ~model_busy | model_last;
@@ -176,6 +209,19 @@ module hds_cfr_cancel_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       (settled_q >= SettledWidth'(CpgLatency)) |-> (cpg_sum_hit_s3 != '0) || ((cpg_sum_product_i_s3 == '0)
       && (cpg_sum_product_q_s3 == '0)))
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
+
+  a_products :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (settled_q >= SettledWidth'(CpgLatency)) |->
+      cpg_sum_product_i_s3 == $past(
+      model_product_i, CpgLatency
+  ) && cpg_sum_product_q_s3 == $past(
+      model_product_q, CpgLatency
+  ))
   else begin
     hds_sva_pkg::failed();
     $error;
