@@ -17,7 +17,13 @@ The run fails when the line or branch total of the RTL is below the limit, when
 a cover point of the test plan has no hit, and when a check cannot be made:
 missing or unreadable data, an exclusion without a reason or matching nothing,
 an exclusion on code that was reached, or a planned cover point missing from
-the data."""
+the data.
+
+The crest-factor reduction engine (rtl/hds_cfr_*.sv) is reported after the
+separator from the merged data of its own bench, with its own totals, limits,
+exclusions and cover points (named cfr_* or hds_cfr_*). The separator's figures
+take the separator's data and files alone, the shared files included, so
+neither design changes the other's figures."""
 
 import argparse
 import collections
@@ -29,6 +35,16 @@ import sys
 # Units of the design, by file name
 UNITS = ["hds_in", "hds_polar", "hds_arg", "hds_asin", "hds_combine", "hds_cal", "hds_regs"]
 LIMIT_PERCENT = 90.0
+
+# Units of the engine and the files that each holds
+ENGINE_PREFIX = "hds_cfr_"
+ENGINE_UNITS = {
+    "hds_cfr_detect": ["hds_cfr_detect", "hds_cfr_vector", "hds_cfr_rotate"],
+    "hds_cfr_cancel": ["hds_cfr_cancel", "hds_cfr_cpg", "hds_cfr_sum"],
+    "hds_cfr_stage": ["hds_cfr_stage", "hds_cfr_delay"],
+    "hds_cfr_regs": ["hds_cfr_regs"],
+    "hds_cfr_top": ["hds_cfr_top"],
+}
 
 
 class Failure(Exception):
@@ -81,6 +97,46 @@ def unit_of(path):
         if stem == unit or stem.startswith(unit + "_"):
             return unit
     return stem
+
+
+def engine_unit_of(path):
+    stem = os.path.splitext(os.path.basename(path))[0]
+    for unit, stems in ENGINE_UNITS.items():
+        if stem in stems:
+            return unit
+    return stem
+
+
+def is_engine_file(path):
+    return os.path.basename(path).startswith(ENGINE_PREFIX)
+
+
+def is_engine_point(name):
+    return name.startswith("cfr_") or name.startswith(ENGINE_PREFIX)
+
+
+class Design:
+    """What one report section measures: files, units, exclusions and points."""
+
+    def __init__(self, title, units, unit_function, engine, prefix):
+        self.title = title
+        self.units = units
+        self.unit_of = unit_function
+        self.engine = engine
+        self.prefix = prefix
+
+    def owns_file(self, path):
+        return is_engine_file(path) == self.engine
+
+    def owns_point(self, name):
+        return is_engine_point(name) == self.engine
+
+
+SEPARATOR = Design("Line and branch coverage of the RTL (rtl/*.sv), after exclusions",
+                   UNITS, unit_of, engine=False, prefix="")
+ENGINE = Design("Line and branch coverage of the crest-factor reduction engine "
+                "(rtl/hds_cfr_*.sv), after exclusions",
+                list(ENGINE_UNITS), engine_unit_of, engine=True, prefix="engine: ")
 
 
 # ============================================================================
@@ -158,8 +214,9 @@ def spans(numbers):
 # ============================================================================
 # Exclusions
 # ============================================================================
-def apply_exclusions(path, sources, root):
-    """Reads file, lines, kind, reason rows separated by tabs."""
+def apply_exclusions(path, sources, root, design=SEPARATOR):
+    """Reads file, lines, kind, reason rows separated by tabs, and applies the
+    rows on the files of the design."""
     failures = []
     listed = []
     with open(path, encoding="utf-8") as handle:
@@ -168,6 +225,8 @@ def apply_exclusions(path, sources, root):
             if not line.strip() or line.lstrip().startswith("#"):
                 continue
             words = line.split("\t")
+            if not design.owns_file(words[0].strip()):
+                continue
             where = f"{path}:{number}"
             if len(words) != 4 or not words[3].strip():
                 failures.append(f"{where}: needs file, lines, kind and a reason, tab-separated")
@@ -231,15 +290,8 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--data", required=True, help="merged coverage data")
-    parser.add_argument("--exclusions", required=True)
-    parser.add_argument("--plan", required=True, help="cover points of the test plan")
-    parser.add_argument("--report", required=True, help="written: the full report")
-    parser.add_argument("--root", default=".", help="repository folder")
-    args = parser.parse_args()
-
+def report(design, data_path, args, plan_rows):
+    """Returns the lines of one design's section and its failures."""
     failures = []
     out = []
 
@@ -247,9 +299,10 @@ def main():
         out.append(text)
 
     try:
-        points = read_data(args.data)
+        points = read_data(data_path)
         rtl_files = sorted(os.path.relpath(p, args.root)
-                           for p in glob.glob(os.path.join(args.root, "rtl", "*.sv")))
+                           for p in glob.glob(os.path.join(args.root, "rtl", "*.sv"))
+                           if design.owns_file(p))
         if not rtl_files:
             raise Failure("no RTL files under rtl/")
 
@@ -272,20 +325,21 @@ def main():
                                        handle.read())
             if procedural and name not in sources:
                 failures.append(f"{name}: holds procedural code but has no coverage data")
-        exclusion_failures, listed = apply_exclusions(args.exclusions, sources, args.root)
+        exclusion_failures, listed = apply_exclusions(args.exclusions, sources, args.root,
+                                                      design)
         failures += exclusion_failures
 
         # Figures by unit and file
-        say("Line and branch coverage of the RTL (rtl/*.sv), after exclusions")
+        say(design.title)
         say()
         header = f"{'Unit / file':32} {'Lines':>15} {'%':>6} {'Branches':>15} {'%':>6}"
         say(header)
         say("-" * len(header))
         by_unit = collections.defaultdict(list)
         for name in sorted(sources):
-            by_unit[unit_of(name)].append(name)
+            by_unit[design.unit_of(name)].append(name)
         total = [0, 0, 0, 0]
-        for unit in UNITS + sorted(u for u in by_unit if u not in UNITS):
+        for unit in design.units + sorted(u for u in by_unit if u not in design.units):
             names = by_unit.get(unit, [])
             figures = [0, 0, 0, 0]
             rows = []
@@ -324,7 +378,9 @@ def main():
         say()
 
         # Cover points
-        plan = read_plan(args.plan)
+        plan = [row for row in plan_rows if design.owns_point(row[1])]
+        if not plan:
+            raise Failure(f"{args.plan}: no cover points")
         hits = collections.defaultdict(int)
         kinds = {}
         for point in points:
@@ -369,13 +425,41 @@ def main():
     except (Failure, OSError, UnicodeDecodeError, ValueError) as error:
         failures.append(f"check could not run: {error}")
 
-    say()
+    return out, [design.prefix + failure for failure in failures]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--data", required=True, help="merged coverage data")
+    parser.add_argument("--cfr-data", required=True,
+                        help="merged coverage data of the engine's bench")
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--plan", required=True, help="cover points of the test plan")
+    parser.add_argument("--report", required=True, help="written: the full report")
+    parser.add_argument("--root", default=".", help="repository folder")
+    args = parser.parse_args()
+
+    failures = []
+    sections = []
+    try:
+        plan_rows = read_plan(args.plan)
+    except (Failure, OSError, UnicodeDecodeError) as error:
+        failures.append(f"check could not run: {error}")
+        plan_rows = []
+    for design, data_path in ((SEPARATOR, args.data), (ENGINE, args.cfr_data)):
+        out, design_failures = report(design, data_path, args, plan_rows)
+        sections.append(out)
+        failures += design_failures
+
+    out = []
+    for section in sections:
+        out.extend(section)
+        out.append("")
     if failures:
-        say("COVERAGE FAIL")
-        for failure in failures:
-            say(f"  {failure}")
+        out.append("COVERAGE FAIL")
+        out.extend(f"  {failure}" for failure in failures)
     else:
-        say("COVERAGE PASS")
+        out.append("COVERAGE PASS")
     text = "\n".join(out) + "\n"
     try:
         with open(args.report, "w", encoding="utf-8") as handle:
@@ -385,9 +469,10 @@ def main():
         return 1
 
     # The console gets the figures and the verdict, the report file all of it
-    summary = text.split("Lines and branches not reached")[0]
-    print(summary.rstrip())
-    print()
+    for section in sections:
+        summary = "\n".join(section).split("Lines and branches not reached")[0]
+        print(summary.rstrip())
+        print()
     print("COVERAGE FAIL" if failures else "COVERAGE PASS")
     for failure in failures:
         print(f"  {failure}")

@@ -5,10 +5,14 @@
 """Runs the lines of the test list on the Verilator builds made for coverage,
 each writing its own coverage data, and lists the data of the passing runs for
 the merge. The top and vtop lines both run on the Verilator top-level build, so
-a test named on both is run once. Check scripts are not run, because they read
-the dumps and add nothing to coverage."""
+a test named on both is run once, and the cfr and vcfr lines likewise on the
+engine's build. The engine's data goes to a list of its own. Check scripts are
+not run, because they read the dumps and add nothing to coverage. The chain
+bench has no coverage build: each design's code is measured by its own benches,
+so its lines are listed as not run."""
 
 import argparse
+import collections
 import concurrent.futures
 import os
 import subprocess
@@ -25,22 +29,40 @@ BINARIES = {
     "arg": ("arg", "Vhds_arg_tb"),
     "asin": ("asin", "Vhds_asin_tb"),
     "cal": ("cal", "Vhds_cal_tb"),
+    "cfr": ("cfr-{build}", "Vhds_cfr_tb"),
+    "vcfr": ("cfr-{build}", "Vhds_cfr_tb"),
 }
+
+# Benches whose data is merged into the engine's figures
+ENGINE_BENCHES = {"cfr"}
+
+# Benches of the list that run on no coverage build, with the reason
+NOT_RUN = {
+    "chain": "the chain bench has no coverage build",
+}
+
+# Benches of the simulator and their Verilator builds, run once for both
+SAME_BUILD = {"vtop": "top", "vcfr": "cfr"}
 
 
 def read_tests(path):
-    """The list's lines as (bench, build, test, seed), for benches with a build."""
+    """The list's lines as (bench, build, test, seed), for benches with a build,
+    and the count of lines of benches that are not run."""
     entries = []
+    skipped = collections.Counter()
     for words in read_list(path, with_reason=False):
+        if words[0] in NOT_RUN:
+            skipped[words[0]] += 1
+            continue
         if words[0] not in BINARIES:
             sys.exit(f"{path}: unknown bench {words[0]}")
         entries.append(tuple(words[:4]))
-    return entries
+    return entries, skipped
 
 
 def run_key(words):
     bench, build, test, seed = words
-    return ("top" if bench == "vtop" else bench, build, test, seed)
+    return (SAME_BUILD.get(bench, bench), build, test, seed)
 
 
 def run_one(key, build_dir, run_dir, timeout):
@@ -81,13 +103,16 @@ def main():
     parser.add_argument("--build-dir", required=True, help="folder of the coverage builds")
     parser.add_argument("--run-dir", required=True)
     parser.add_argument("--data-list", required=True, help="written: data files to merge")
+    parser.add_argument("--cfr-data-list", required=True,
+                        help="written: data files of the engine's runs to merge")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
 
     known = {run_key(key): reason for key, reason in read_list(args.known, with_reason=True)}
     keys = []
-    for words in read_tests(args.list):
+    entries, skipped = read_tests(args.list)
+    for words in entries:
         key = run_key(words)
         if key not in keys:
             keys.append(key)
@@ -97,6 +122,7 @@ def main():
     start = time.time()
     passed = failed = known_failed = 0
     data_files = []
+    engine_files = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {key: pool.submit(run_one, key, args.build_dir, args.run_dir, args.timeout)
                    for key in keys}
@@ -105,7 +131,7 @@ def main():
             name = "-".join(key)
             if ok:
                 passed += 1
-                data_files.append(data)
+                (engine_files if key[0] in ENGINE_BENCHES else data_files).append(data)
                 print(f"PASS   {name}  {seconds:6.1f} s")
             elif key in known:
                 known_failed += 1
@@ -114,11 +140,14 @@ def main():
                 failed += 1
                 print(f"FAIL   {name}  {seconds:6.1f} s  {note}  ({out})")
 
-    with open(args.data_list, "w", encoding="utf-8") as handle:
-        handle.write("".join(f"{path}\n" for path in data_files))
+    for bench, count in sorted(skipped.items()):
+        print(f"NOT RUN  {count} {bench} lines: {NOT_RUN[bench]}")
+    for path, files in ((args.data_list, data_files), (args.cfr_data_list, engine_files)):
+        with open(path, "w", encoding="utf-8") as handle:
+            handle.write("".join(f"{name}\n" for name in files))
     print(f"coverage runs: {passed} passed, {failed} failed, {known_failed} known issues, "
           f"{time.time() - start:.0f} s")
-    return 1 if failed or not data_files else 0
+    return 1 if failed or not data_files or not engine_files else 0
 
 
 if __name__ == "__main__":

@@ -43,13 +43,12 @@ module hds_cfr_coverage
 
   // Neighbours at the peak test. The enable stays low for at least two
   // cycles between epochs, so a neighbour of another epoch is always a gap.
-  localparam int unsigned NeighbourCounts = 0;
-  localparam int unsigned NeighbourGap = 1;
+  localparam bit NeighbourCounts = 1'b0;
+  localparam bit NeighbourGap = 1'b1;
 
   // --------------------------------------------------------------------------
   // Probes into the stages
   // --------------------------------------------------------------------------
-  logic [STAGES-1:0][CPGS-1:0] cpg_busy;
   logic [STAGES-1:0][CPGS-1:0] cpg_tap_gap;
   logic [STAGES-1:0][CPGS-1:0] cpg_tap_epoch;
   logic [STAGES-1:0][CPGS-1:0] cpg_old_copy;
@@ -80,7 +79,6 @@ module hds_cfr_coverage
       assign peak_tag   = g_stage[stage].u_stage.u_cancel.g_cpg[cpg].u_cpg.peak_tag_q;
       assign peak_epoch = g_stage[stage].u_stage.u_cancel.g_cpg[cpg].u_cpg.peak_epoch_q;
 
-      assign cpg_busy[stage][cpg]      = busy;
       assign cpg_tap_gap[stage][cpg]   = busy && !tap_side.valid;
       assign cpg_tap_epoch[stage][cpg] = busy && tap_side.valid && (tap_side.epoch != peak_epoch);
       assign cpg_old_copy[stage][cpg]  = busy && (peak_tag == regs_top_ptr);
@@ -138,8 +136,8 @@ module hds_cfr_coverage
   int unsigned sample_kind;
   int unsigned stall_length;
   bit          reset_traffic;
-  int unsigned next_kind;
-  int unsigned previous_kind;
+  bit          next_kind;
+  bit          previous_kind;
   bit          limit_bits    [4];
 
   covergroup cfr_build_cg;
