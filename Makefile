@@ -24,10 +24,15 @@ BUILDS         := default phase
 CFR_BUILDS         := default single
 CFR_PARAMS_default := STAGES=2 CPGS=8 HALF_LENGTH=32
 CFR_PARAMS_single  := STAGES=1 CPGS=4 HALF_LENGTH=32
+# Not shipped: three stages and a CPG count that is not a power of two, which
+# the sum tree pads, run in the regression only
+CFR_PARAMS_odd     := STAGES=3 CPGS=5 HALF_LENGTH=32
 CFR_RTL_F := rtl/hds_cfr.f
 CFR_SVA_F := rtl/cfr_sva.f
 CFR_TB_F  := dv/cfr/tb.f
 CFR_MODEL_C := dv/cfr/model/hds_cfr_model.c dv/cfr/model/hds_cfr_real.c
+# The engine ahead of the separator's default build
+CFR_CHAIN_F := dv/cfr/chain.f
 
 RTL_F_default := rtl/hds.f
 SVA_F_default := rtl/sva.f
@@ -110,6 +115,9 @@ ifeq ($(BENCH),vcfr)
 	$(CFR_VL_DIR)/Vhds_cfr_tb +HDS_TEST=$(TEST) +HDS_OUT=$(OUT) +verilator+seed+$(SEED) \
 	  +verilator+error+limit+1000000 $(PLUSARGS) \
 	  $(if $(filter 1,$(RANDOM_STATE)),+verilator+rand+reset+2)
+else ifeq ($(BENCH),chain)
+	$(call sim_run,$(CFR_CHAIN_F),$(MODEL_C) $(CFR_MODEL_C),hds_cfr_chain_tb,$(SEED),,\
+	  +HDS_TEST=$(TEST) +HDS_OUT=$(OUT) $(PLUSARGS))
 else ifeq ($(BENCH),cfr)
 	$(call sim_run,$(CFR_RTL_F) $(CFR_SVA_F) $(CFR_TB_F),$(CFR_MODEL_C),hds_cfr_tb,$(SEED),\
 	  $(CFR_PARAMS_$(BUILD)),\
@@ -138,13 +146,17 @@ test:
 # Mutants
 # ----------------------------------------------------------------------------
 # Deliberate one-line faults applied to copies of rtl/, each run against its
-# test. Units whose own tests pass take part.
-MUTANT_UNITS ?= hds_in hds_polar hds_arg hds_asin hds_combine hds_cal hds_regs
+# test. Units whose own tests pass take part. MUTANT_JOBS limits the runs
+# in parallel, by default one per core.
+MUTANT_UNITS ?= hds_in hds_polar hds_arg hds_asin hds_combine hds_cal hds_regs \
+                hds_cfr_detect hds_cfr_cancel hds_cfr_stage hds_cfr_regs hds_cfr_top
+MUTANT_JOBS  ?=
 
 mutants:
 	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv \
 	  --retests dv/mutants/retests.tsv --waivers dv/mutants/waivers.tsv \
-	  --list dv/tests.list --units "$(MUTANT_UNITS)" --build-dir $(BUILD_DIR)/mutants
+	  --list dv/tests.list --units "$(MUTANT_UNITS)" --build-dir $(BUILD_DIR)/mutants \
+	  $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
 
 # ----------------------------------------------------------------------------
 # Formal proofs
@@ -168,23 +180,33 @@ $(addprefix formal-,$(FORMAL_JOBS)): formal-%:
 # Line, branch and cover point coverage from Verilator builds of the top-level
 # bench (both builds) and the unit benches. Every line of the regression list
 # runs, the top lines on the Verilator top-level build, and the data of the
-# passing runs is merged, annotated and reported by unit.
+# passing runs is merged, annotated and reported by unit. The engine's lines
+# run on the Verilator build of its bench, one for each build with a
+# parameter set, and its data is merged and reported apart, so the
+# separator's figures stand alone.
 COV_DIR      = $(BUILD_DIR)/coverage
 COV_FLAGS    = $(VL_FLAGS) --coverage-line --coverage-user
 COV_LIST    ?= dv/tests.list
+COV_JOBS    ?=
 COV_TOPS    := $(addprefix coverage-top-,$(BUILDS))
 COV_UNITS   := coverage-unit-arg coverage-unit-asin coverage-unit-cal
+COV_CFR     := $(addprefix coverage-cfr-,$(sort $(patsubst CFR_PARAMS_%,%,$(filter CFR_PARAMS_%,$(.VARIABLES)))))
 
-.PHONY: coverage $(COV_TOPS) $(COV_UNITS)
+.PHONY: coverage $(COV_TOPS) $(COV_UNITS) $(COV_CFR)
 
-coverage: $(COV_TOPS) $(COV_UNITS)
+coverage: $(COV_TOPS) $(COV_UNITS) $(COV_CFR)
 	python3 dv/coverage/run_coverage.py --list $(COV_LIST) --known dv/known_issues.list \
-	  --build-dir $(COV_DIR) --run-dir $(COV_DIR)/run --data-list $(COV_DIR)/data.list
+	  --build-dir $(COV_DIR) --run-dir $(COV_DIR)/run --data-list $(COV_DIR)/data.list \
+	  --cfr-data-list $(COV_DIR)/data-cfr.list $(if $(COV_JOBS),--jobs $(COV_JOBS))
 	verilator_coverage --write $(COV_DIR)/merged.dat $$(cat $(COV_DIR)/data.list)
-	rm -rf $(COV_DIR)/annotated
+	verilator_coverage --write $(COV_DIR)/merged-cfr.dat $$(cat $(COV_DIR)/data-cfr.list)
+	rm -rf $(COV_DIR)/annotated $(COV_DIR)/annotated-cfr
 	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-all $(COV_DIR)/merged.dat \
 	  > $(COV_DIR)/annotate.log
+	verilator_coverage --annotate $(COV_DIR)/annotated-cfr --annotate-all \
+	  $(COV_DIR)/merged-cfr.dat > $(COV_DIR)/annotate-cfr.log
 	python3 dv/coverage/coverage_report.py --data $(COV_DIR)/merged.dat \
+	  --cfr-data $(COV_DIR)/merged-cfr.dat \
 	  --exclusions dv/coverage/exclusions.tsv --plan dv/coverage/cover_points.tsv \
 	  --report $(COV_DIR)/report.txt
 
@@ -202,41 +224,62 @@ $(COV_UNITS): coverage-unit-%:
 	  --Mdir $(COV_DIR)/$* > $(COV_DIR)/build-$*.log 2>&1 \
 	  || { tail -n 30 $(COV_DIR)/build-$*.log; exit 1; }
 
+$(COV_CFR): coverage-cfr-%:
+	mkdir -p $(COV_DIR)
+	verilator $(COV_FLAGS) --top-module hds_cfr_tb $(foreach p,$(CFR_PARAMS_$*),-G$(p)) \
+	  -f $(CFR_RTL_F) -f $(CFR_SVA_F) -f $(CFR_TB_F) $(CFR_MODEL_C) rtl/lint.vlt \
+	  dv/cfr/tb/hds_cfr_tb.vlt --Mdir $(COV_DIR)/cfr-$* > $(COV_DIR)/build-cfr-$*.log 2>&1 \
+	  || { tail -n 30 $(COV_DIR)/build-cfr-$*.log; exit 1; }
+
 clean:
 	rm -rf $(BUILD_DIR)
 
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
-# Both builds at the slow corner, each in its own folder. The default build
-# also keeps its inner stages, which guide the equivalence check.
+# Both builds of the separator and both of the engine at the slow corner,
+# each in its own folder. The default builds also keep their inner stages,
+# which guide the equivalence check.
 include syn/synth.mk
 
 SYN_DIR_default ?= $(BUILD_DIR)/synth-default
 SYN_DIR_phase   ?= $(BUILD_DIR)/synth-phase
 SYN_STAGES_default = $(SYN_DIR_default)/stages
 
-.PHONY: synth $(addprefix synth-,$(BUILDS))
+SYN_CFR_DIR_default ?= $(BUILD_DIR)/synth-cfr-default
+SYN_CFR_DIR_single  ?= $(BUILD_DIR)/synth-cfr-single
+SYN_CFR_STAGES_default = $(SYN_CFR_DIR_default)/stages
 
-synth: $(addprefix synth-,$(BUILDS))
+.PHONY: synth $(addprefix synth-,$(BUILDS)) $(addprefix synth-cfr-,$(CFR_BUILDS))
+
+synth: $(addprefix synth-,$(BUILDS)) $(addprefix synth-cfr-,$(CFR_BUILDS))
 
 $(addprefix synth-,$(BUILDS)): synth-%:
 	$(call synth_run,$(RTL_F_$*),$(SYN_TOP),$(PARAMS_$*),$(SYN_SDC),$(SYN_DIR_$*),$(SYN_LIBS_$*),$(SYN_UNITS_$*),$(SYN_MACROS_$*),$(SYN_STAGES_$*))
 
+$(addprefix synth-cfr-,$(CFR_BUILDS)): synth-cfr-%:
+	$(call synth_run,$(CFR_RTL_F),$(SYN_CFR_TOP),$(CFR_PARAMS_$*),$(SYN_CFR_SDC),$(SYN_CFR_DIR_$*),$(SYN_CFR_LIBS_$*),$(SYN_CFR_UNITS_$*),$(SYN_CFR_MACROS_$*),$(SYN_CFR_STAGES_$*))
+
 # ----------------------------------------------------------------------------
 # Layout
 # ----------------------------------------------------------------------------
-# The default build placed and routed at the slow and fast corners, from its
-# netlist of synthesis. The flow's folders go to PNR_DIR.
+# The default builds of the separator and of the engine placed and routed at
+# the slow and fast corners, from their netlists of synthesis. The flow's
+# folders go to PNR_DIR and PNR_CFR_DIR.
 include tools/pnr.mk
 
-PNR_DIR ?= $(BUILD_DIR)/pnr
+PNR_DIR     ?= $(BUILD_DIR)/pnr
+PNR_CFR_DIR ?= $(BUILD_DIR)/pnr-cfr
 
-.PHONY: pnr
+.PHONY: pnr pnr-cfr
 
-pnr: synth-default
+pnr: synth-default pnr-cfr
 	$(call pnr_run,$(SYN_DIR_default)/$(SYN_TOP).v,syn/pnr/config.mk,$(PNR_DIR))
 	python3 syn/pnr/layout_report.py --work $(PNR_DIR)
+
+pnr-cfr: synth-cfr-default
+	$(call pnr_run,$(SYN_CFR_DIR_default)/$(SYN_CFR_TOP).v,syn/cfr/config.mk,$(PNR_CFR_DIR))
+	python3 syn/pnr/layout_report.py --work $(PNR_CFR_DIR) --design $(SYN_CFR_TOP)
 
 # ----------------------------------------------------------------------------
 # Equivalence and netlist runs
@@ -267,7 +310,7 @@ $(SYN_NETLIST): $(filter %.sv %.v,$(file < $(RTL_F_default))) $(RTL_F_default) $
                 tools/synth.tcl
 	$(MAKE) --no-print-directory synth-default BUILD_DIR=$(BUILD_DIR)
 
-equiv: $(SYN_NETLIST)
+equiv: $(SYN_NETLIST) equiv-cfr
 	test -f $(EQUIV_NETLIST) || { echo "equivalence: missing netlist $(EQUIV_NETLIST)" >&2; exit 1; }
 	$(call equiv_rtl_run,$(RTL_F_default),$(SYN_TOP),$(PARAMS_default),$(SYN_NETLIST),\
 	  $(SYN_STAGES_default),$(EQUIV_DIR)/synthesis,$(SYN_LIBS_default),$(SYN_CLOCK))
@@ -275,7 +318,7 @@ equiv: $(SYN_NETLIST)
 	  $(call equiv_netlist_run,$(SYN_NETLIST),$(SYN_TOP),$(EQUIV_NETLIST),$(EQUIV_DIR)/netlist,\
 	    $(SYN_LIBS_default),$(SYN_CLOCK),$(EQUIV_DROP)))
 
-gate: gate-test gate-reset
+gate: gate-test gate-reset gate-cfr
 
 gate-test: $(GATE_NETLIST)
 	rm -rf $(GATE_OUT) && mkdir -p $(GATE_OUT)
@@ -287,3 +330,42 @@ gate-reset: $(GATE_NETLIST)
 	mkdir -p $(GATE_DIR)
 	$(call gate_sim_run,,dv/gate/hds_gate_reset_tb.sv $(GATE_NETLIST) $(SYN_CELL_MODELS),\
 	  hds_gate_reset_tb,$(GATE_SEED),$(SYN_MODEL_DEFINES),,$(GATE_DIR)/reset.log)
+
+# The engine's default build, in the same two checks and two runs. Its
+# netlist run takes CFR_GATE_TEST, with the check script of its regression line.
+CFR_SYN_NETLIST    = $(SYN_CFR_DIR_default)/$(SYN_CFR_TOP).v
+CFR_EQUIV_NETLIST ?= $(PNR_CFR_DIR)/results/ihp-sg13g2/$(SYN_CFR_TOP)/base/6_final.v
+CFR_EQUIV_DROP    ?=
+CFR_GATE_NETLIST  ?= $(CFR_SYN_NETLIST)
+CFR_GATE_TEST     ?= targets_7db
+CFR_GATE_OUT       = $(GATE_DIR)/cfr-$(CFR_GATE_TEST)-$(GATE_SEED)
+CFR_GATE_CHECK     = $(word 5,$(shell awk '$$1 == "cfr" && $$2 == "default" && \
+                       $$3 == "$(CFR_GATE_TEST)" && $$4 == "$(GATE_SEED)"' dv/tests.list))
+
+.PHONY: equiv-cfr gate-cfr gate-cfr-test gate-cfr-reset
+
+$(CFR_SYN_NETLIST): $(filter %.sv %.v,$(file < $(CFR_RTL_F))) $(CFR_RTL_F) $(SYN_CFR_SDC) \
+                    syn/synth.mk tools/synth.tcl
+	$(MAKE) --no-print-directory synth-cfr-default BUILD_DIR=$(BUILD_DIR)
+
+equiv-cfr: $(CFR_SYN_NETLIST)
+	test -f $(CFR_EQUIV_NETLIST) || { echo "equivalence: missing netlist $(CFR_EQUIV_NETLIST)" >&2; exit 1; }
+	$(call equiv_rtl_run,$(CFR_RTL_F),$(SYN_CFR_TOP),$(CFR_PARAMS_default),$(CFR_SYN_NETLIST),\
+	  $(SYN_CFR_STAGES_default),$(EQUIV_DIR)/cfr-synthesis,$(SYN_CFR_LIBS_default),$(SYN_CLOCK))
+	$(if $(filter $(abspath $(CFR_SYN_NETLIST)),$(abspath $(CFR_EQUIV_NETLIST))),,\
+	  $(call equiv_netlist_run,$(CFR_SYN_NETLIST),$(SYN_CFR_TOP),$(CFR_EQUIV_NETLIST),\
+	    $(EQUIV_DIR)/cfr-netlist,$(SYN_CFR_LIBS_default),$(SYN_CLOCK),$(CFR_EQUIV_DROP)))
+
+gate-cfr: gate-cfr-test gate-cfr-reset
+
+gate-cfr-test: $(CFR_GATE_NETLIST)
+	rm -rf $(CFR_GATE_OUT) && mkdir -p $(CFR_GATE_OUT)
+	$(call gate_sim_run,$(CFR_TB_F),$(CFR_MODEL_C) $(CFR_GATE_NETLIST) $(SYN_CELL_MODELS),hds_cfr_tb,\
+	  $(GATE_SEED),HDS_NETLIST $(SYN_MODEL_DEFINES),\
+	  +HDS_TEST=$(CFR_GATE_TEST) +HDS_OUT=$(CFR_GATE_OUT),$(CFR_GATE_OUT)/sim.log)
+	$(if $(CFR_GATE_CHECK),python3 $(CFR_GATE_CHECK) $(CFR_GATE_OUT))
+
+gate-cfr-reset: $(CFR_GATE_NETLIST)
+	mkdir -p $(GATE_DIR)
+	$(call gate_sim_run,,dv/gate/hds_cfr_gate_reset_tb.sv $(CFR_GATE_NETLIST) $(SYN_CELL_MODELS),\
+	  hds_cfr_gate_reset_tb,$(GATE_SEED),$(SYN_MODEL_DEFINES),,$(GATE_DIR)/cfr-reset.log)
