@@ -162,7 +162,7 @@ mutants:
 # Formal proofs
 # ----------------------------------------------------------------------------
 FORMAL_DIR  ?= $(BUILD_DIR)/formal
-FORMAL_JOBS := hds_regs hds_in hds_cal_update hds_cal_count
+FORMAL_JOBS := hds_regs hds_in hds_cal_update hds_cal_count hds_cfr_regs
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_JOBS))
 
