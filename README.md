@@ -1,13 +1,27 @@
 # Honeydew-SCS
 
 Honeydew-SCS is a signal component separator for an outphasing transmitter,
-written in SystemVerilog for IHP SG13G2 at 80 MHz. It turns one 16-bit complex
+written in SystemVerilog for IHP SG13G2 at 80 MHz, with a crest-factor
+reduction engine that runs ahead of it. The separator turns one 16-bit complex
 stream at 80 MS/s into two constant-envelope branch signals, corrects branch
 gain and phase mismatch per sample from a double-buffered coefficient bank, and
-calibrates that mismatch from an observation receiver. This is release 1.0,
-which the VERSION register reports as 0x0001_0000 (major 1, minor 0).
+calibrates that mismatch from an observation receiver. The engine lowers the
+peak-to-average ratio of the stream with band-limited cancellation pulses
+before it reaches the separator.
+
+This is release 1.1 of the repository: the separator 1.0 and the crest-factor
+reduction engine 1.0, both of which pass `make pnr`. Each block's VERSION
+register reads 0x0001_0000 (major 1, minor 0).
 
 ```
+            hds_cfr_top (crest-factor reduction engine)
+ s_axis ─► input    ─► stage 1 ─► stage 2 ─► output hold ─► m_axis ══► s_axis of hds_top
+ (I, Q)    register    detect, cancel pulses,   register
+           epochs      delay line, subtract
+              ▲           ▲
+              └─ bank copy named by each slot ─ hds_cfr_regs ◄── APB4, frame_strobe
+
+            hds_top (signal component separator)
  s_axis ─► hds_in ─► hds_polar ─► hds_arg ─► hds_asin ─► hds_combine ─► out_phase1/2
  (I, Q)    gain,      CORDIC θ,    1/r, √P,   2 arcsine    θ ± α + offset,  out_i1/q1/i2/q2
            underflow  exact r²,    cos and    CORDICs      rotators         out_valid
@@ -18,6 +32,8 @@ which the VERSION register reports as 0x0001_0000 (major 1, minor 0).
 ```
 
 ## Features
+
+The separator (`hds_top`):
 
 - One sample per clock, no stall, fixed latency of 119 cycles in the default
   build and 100 in the phase-only build, reported in the BUILD register.
@@ -36,26 +52,61 @@ which the VERSION register reports as 0x0001_0000 (major 1, minor 0).
 - APB4 registers with one level interrupt. The register header is
   `sw/hds_regs.h`.
 
+The crest-factor reduction engine (`hds_cfr_top`):
+
+- One sample per clock, no stall, fixed latency of 180 cycles in the default
+  build and 91 in the single-stage build (57 + M per stage), reported in the
+  BUILD register.
+- AXI4-Stream input and output. Gap slots leave where they entered, and an
+  output hold register keeps a beat presented until it is accepted, dropping
+  and counting later beats (OVERFLOW).
+- Per stage, magnitude and angle by an 18-iteration vectoring CORDIC, a peak
+  test with one sample of look-ahead, and the correction scalar by a rotation
+  CORDIC that replays the angle.
+- Up to eight cancellation pulse generators per stage, allocated lowest
+  first, a skipped peak counted when none is free, exact products and a
+  segmented sum tree rounded once, and a symmetric limit only on slots that
+  received a tap.
+- An epoch number per burst of the enable, so that no pulse reaches a later
+  burst.
+- A coefficient bank of two copies (threshold and enable of each stage, pulse
+  taps p(0) to p(32) in Q2.14), swapped on a frame strobe and closed while
+  slots or pulses still use the old copy.
+- APB4 registers with sticky flags, 16-bit peak, skip and overflow counters and
+  one level interrupt. The register header is `sw/hds_cfr_regs.h`.
+
 ## Builds
+
+The separator's two builds:
 
 | Build      | CARTESIAN | CAL | Latency |
 |------------|-----------|-----|---------|
 | default    | 1         | 1   | 119     |
 | phase-only | 0         | 0   | 100     |
 
+The engine's two builds, which share one file list (`rtl/hds_cfr.f`):
+
+| Build        | STAGES | CPGS | HALF_LENGTH | Latency |
+|--------------|--------|------|-------------|---------|
+| default      | 2      | 8    | 32          | 180     |
+| single-stage | 1      | 4    | 32          | 91      |
+
+The regression also runs the engine with three stages and five CPGs, which is
+not shipped.
+
 ## Running
 
 ```
-make lint     # Verilator -Wall and slang on both builds
+make lint     # Verilator -Wall and slang on all four builds
 make elab     # structural elaboration: no latch, loop, undriven or multiply driven net
-make test     # unit and top-level regression, prints "N passed, N failed"
+make test     # unit, top-level and chain regression, prints "N passed, N failed"
 make mutants  # planted one-line faults, each against the test that must catch it
 make formal   # SymbiYosys proofs of the banks, the input stage, the update and the counters
 make coverage # line, branch and cover point coverage under Verilator
-make synth    # synthesis of both builds at the slow corner, 80 MHz
-make pnr      # layout of the default build at the slow and fast corners
-make equiv    # equivalence of the routed netlist of make pnr and the RTL
-make gate     # netlist runs: phase_matched and a start from X
+make synth    # synthesis of all four builds at the slow corner, 80 MHz
+make pnr      # layout of both default builds at the slow and fast corners
+make equiv    # equivalence of the routed netlists of make pnr and the RTL
+make gate     # netlist runs: one top-level test of each block and a start from X
 ```
 
 `make test` is the test command. `.ci/run` runs lint, elab, mutants, formal,
@@ -69,18 +120,23 @@ described in `tools/README.rst`.
 The documents in `doc/` are reStructuredText:
 
 - *Honeydew-SCS signal component separator* (`doc/`, main file
-  `interface.rst`) is the specification: ports, formats, timing, registers,
-  calibration and the arithmetic of every unit, bit for bit.
-- *Honeydew-SCS architecture review* lists the review findings, their fixes and
-  the tests that cover them.
+  `interface.rst`) is the separator's specification: ports, formats, timing,
+  registers, calibration and the arithmetic of every unit, bit for bit.
+- *Honeydew-SCS crest-factor reduction engine* (`doc/cfr/`, main file
+  `interface.rst`) is the engine's specification: ports, both AXI4-Stream
+  ports, registers, reset, latency and its arithmetic, bit for bit.
+- *Honeydew-SCS architecture review* lists the review findings of both blocks,
+  their fixes and the tests that cover them.
 
 ## Measured results
 
 Every figure below was measured on this tree by the make target named with it.
-The targets are those of the statement of work. Release 1.0 passes `make pnr`:
-the default build is laid out whole, every net is routed, the router reports
-no DRC violation, and setup and hold slack are positive at the slow and the
-fast corner at 80 MHz.
+The targets are those of the statement of work and, for the engine, of its
+plan. Both blocks pass `make pnr`: the default build of each is laid out
+whole, every net is routed, the router reports no DRC violation, and setup and
+hold slack are positive at the slow and the fast corner at 80 MHz.
+
+### Separator
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -121,10 +177,60 @@ Area by unit from `make synth`, in the default build:
 | hds_regs | 8,050 | 112,222 |
 
 The layout adds hold buffers, clock tree and the split tie cells to the
-synthesized netlist. `make test` runs 119 regression lines: the unit benches
-of hds_arg, hds_asin and hds_cal, the top-level tests of both builds under the
-simulator, and a subset under Verilator, including runs from a random initial
-state.
+synthesized netlist.
+
+### Crest-factor reduction engine
+
+The engine's targets are measured on the seeded OFDM-like 64-QAM waveform
+(`dv/tests/cases/ofdm_64qam_long_seed1.hex`, 128,000 samples, RMS envelope
+12 dB below full scale, 9.36 dB peak-to-average ratio at 0.01 % of the CCDF)
+with the 65-tap test pulse (`dv/tests/cases/cfr_pulse.hex`), stage 1 at 7 dB
+above the input RMS (T = 18,427) and stage 2 at T + 3, as the rounding bound
+of the specification requires.
+
+| Figure | Target | Measured | Measured by |
+|---|---|---|---|
+| Throughput | one sample per clock, no stall | one sample per clock, `s_axis_tready` never low while enabled, 128,000 of 128,000 beats delivered | `make test` (smoke, targets_7db) |
+| Latency, default and single-stage build | fixed, at most 100 cycles per stage, equal to BUILD | 180 and 91 (89 per stage), equal to the BUILD register | `make test` (smoke) |
+| Output against the double-precision model, same input and peaks | 4 LSB max, 1 LSB RMS per rail | 1.24 LSB max, 0.12 LSB RMS on the waveform, 3.16 LSB max and 0.45 LSB RMS worst of all tests | `make test` (targets_7db, accuracy and every test's scoreboard) |
+| Peak-to-average ratio at 0.01 % of the CCDF, T = 7 dB, default build | 7.3 dB or less | 7.06 dB | `make test` (targets_7db) |
+| EVM of output against input at that threshold | -28 dB or better | -29.30 dB | `make test` (targets_7db) |
+| Error power in the adjacent 20 MHz channels | -70 dB | -91.06 dB and -85.26 dB | `make test` (targets_7db) |
+| Skipped peaks at T = 5 dB, default build, bit-exact model and RTL | none | none (2,165 and 535 peaks) | `make test` (skips_5db) |
+| Chain into the separator's default build, matched branches, a1 + a2 0.5 dB above T | no upper-limit flag, -60 dB EVM, -70 dB adjacent | no UPPER, -82.96 dB EVM, -89.12 dB and -89.11 dB adjacent | `make test` (chain) |
+| Line coverage of the RTL, after exclusions | 90 % | 100.0 % (468 of 468) | `make coverage` |
+| Branch coverage of the RTL, after exclusions | 90 % | 100.0 % (189 of 189) | `make coverage` |
+| Cover points of the test plan with a hit | all | 49 of 49 | `make coverage` |
+| Mutants caught | at least two per unit, at most two waived | 18 of 20 killed, 2 proved equivalent, none waived | `make mutants` |
+| Synthesis, default build: cells, area | | 144,012 cells, 2.29 mm² | `make synth` |
+| Synthesis, single-stage build: cells, area | | 56,277 cells, 0.94 mm² | `make synth` |
+| Worst setup slack at 80 MHz, slow corner, synthesis estimate of the layout, default and single-stage | not negative | +0.72 ns and +0.67 ns | `make synth` |
+| Worst setup slack of the default netlist before any repair (ideal clock, wires by fan-out) | | +0.33 ns (a CPG's final product add) | `make synth` |
+| Layout: cells (without fill), area of cells | | 181,797 cells, 2.74 mm² | `make pnr` |
+| Layout: core area, utilization | | 5.08 mm², 53.9 % | `make pnr` |
+| Worst setup slack, slow corner (1.08 V) and fast corner (1.32 V) | not negative | +3.79 ns and +6.50 ns | `make pnr` |
+| Worst hold slack, slow and fast corner | not negative | +0.48 ns and +0.13 ns | `make pnr` |
+| Router DRC violations, unrouted nets, ports without a minimum and a maximum delay | 0 | 0, 0, 0 | `make pnr` |
+| Equivalence of the routed netlist and the RTL | proved | equivalent (both checks exit 0) | `make equiv` |
+| targets_7db on the synthesized netlist with the kit's cell models | pass | pass, 644,070 checks, 1.24 LSB max, 0.12 LSB RMS, 7.06 dB | `make gate` |
+| Control outputs known after reset from X | all five | all five, 12,143 checks | `make gate` |
+
+Area by unit from `make synth`, in the engine's default build (each of the two
+stages holds one detector, one canceller and one delay line):
+
+| Unit | Cells | Area (µm²) |
+|---|---|---|
+| hds_cfr_detect, stage 1 and 2 | 10,417 and 10,446 | 198,003 and 198,514 |
+| hds_cfr_cancel, stage 1 and 2 | 36,825 and 37,352 | 506,306 and 510,452 |
+| hds_cfr_delay (delay line of registers), stage 1 and 2 | 18,439 and 18,442 | 354,673 and 347,903 |
+| hds_cfr_regs | 8,528 | 132,612 |
+| Input and output registers, each stage's subtract and limit | 3,563 | 42,013 |
+
+`make test` runs 209 regression lines: the unit benches of hds_arg,
+hds_asin and hds_cal, the top-level tests of both separator builds and of the
+engine's three builds under the simulator, a subset of each under Verilator,
+including runs from a random initial state, and the chain tests of the engine
+ahead of the separator.
 
 ## Verification
 
@@ -140,9 +246,11 @@ recompute the phase accuracy, the recombination EVM and the adjacent-channel
 error from the dumped outputs. Bound checkers carry the concurrent assertions
 of every unit, and every failed assertion counts in the bench's result line.
 
-`make mutants` applies 32 deliberate one-line faults
-(`dv/mutants/mutants.tsv`) to copies of the RTL, each against its test. All
-are caught, and none is waived.
+`make mutants` applies 52 deliberate one-line faults
+(`dv/mutants/mutants.tsv`) to copies of the RTL, each against its test: 32 on
+the separator's units and 20 on the engine's, four per unit. Fifty are caught,
+two on the engine's register unit are proved equivalent
+(`dv/mutants/waivers.tsv`), and none is waived.
 
 `make formal` proves with SymbiYosys (k-induction, induction length 3 to 6)
 that the active copy of a bank is never written, that a swapped copy keeps its
@@ -162,13 +270,38 @@ coverage by unit, after the exclusions in `dv/coverage/exclusions.tsv`, each
 with its reason. It fails below 90 % or when a cover point of the test plan
 (`dv/coverage/cover_points.tsv`) has no hit.
 
+The engine has a bench of its own (`dv/cfr/tb/`), class-based and
+constrained-random, which runs under the simulator and under Verilator. Its
+scoreboard pushes every slot, valid or gap, into a bit-exact C model of the
+engine's specification and checks every output cycle, the hold register and
+its drops, every status flag at its edge, every counter and `irq`, with a
+register model of the bank's swaps, closures and held writes. A
+double-precision model, given the same input and the peaks that the bit-exact
+model let take a CPG, bounds every output beat. Both models and the bench were
+written from the specification without reading the RTL. NumPy scripts compute
+the peak-to-average ratio, the EVM and the adjacent-channel error, and the
+difference from the double-precision model, from the dumped beats. The chain
+bench (`dv/cfr/chain/`) drives the separator's default build from the engine,
+checks each against its own model and runs the separator's recombination
+script on the result.
+
+`make formal` proves, for the engine, that the active copy of its bank is
+never written, that swaps, the armed state and MISSED follow the frame-strobe
+table, that the bank is closed from a swap to exactly C edges later and then
+reloaded in every field, and that every shadow write lands once, a held one at
+s + C + 1 at the earliest. These proofs are unbounded (IC3), at one and two
+stages with M = 2 and a closure of 6 edges, and cover tasks reach a swap, a
+MISSED, a held write and the reload.
+
 `make equiv` proves the routed netlist equal to the RTL in two checks, the
 synthesized netlist against the RTL and the routed netlist against the
-synthesized one, with the SRAM macros compared at their pins. `make gate` runs
-phase_matched on the synthesized netlist with the kit's cell models, and
-starts the same netlist from X to check that `s_axis_tready`,
-`fb_axis_tready`, `pready`, `pslverr`, `out_valid` and `irq` are known on
-every cycle after reset.
+synthesized one, with the SRAM macros compared at their pins, for each
+block. `make gate` runs phase_matched on the separator's synthesized netlist
+and targets_7db on the engine's, with the kit's cell models, and starts each
+netlist from X to check that its control outputs (`s_axis_tready`,
+`fb_axis_tready`, `pready`, `pslverr`, `out_valid` and `irq` of the
+separator, `s_axis_tready`, `m_axis_tvalid`, `pready`, `pslverr` and `irq` of
+the engine) are known on every cycle after reset.
 
 ## Known issues
 
@@ -196,4 +329,20 @@ every cycle after reset.
 - The routed netlist is proved equal to the RTL through the synthesized
   netlist. A single check of the routed netlist against the RTL ended without
   an answer after 25 minutes, because the layout renames the registers.
-- The phase-only build is synthesized and timed but not laid out.
+- The phase-only build and the engine's single-stage build are synthesized
+  and timed but not laid out.
+- The engine's output stays within 4 LSB and 1 LSB RMS of the
+  double-precision model on the test waveform, but the bound is not general.
+  The errors of overlapping correction scalars add on a slot, and an input
+  built with eight peaks two slots apart at T = 8,000 leaves one slot 4.1 LSB
+  off (architecture review, ER-1). No regression line runs that input.
+- In the engine's peak test, the epoch compare of the neighbours never
+  decides anything at the top level, because a new epoch starts only after
+  two or more gap slots and gaps already count as zero. Only the CPGs' epoch
+  rule acts. A fault in that compare would not be seen by the tests.
+- The engine's formal proof of the bank runs at M = 2 and a closure of 6
+  edges. The shipped closures of 125 and 214 edges are proved only when named
+  (the proof's tasks shipped1 and shipped2), outside CI.
+- A shadow register of the engine read while its bank is closed returns the
+  old set, as in the separator, so a read-modify-write then writes back old
+  values (architecture review, ER-2).
