@@ -9,22 +9,21 @@
 # induction step fails at every depth on an armed bit that no port shows.
 #
 # The default tasks prove both stage counts with M = 2 and a closure of 6
-# edges. The shipped closures (125 edges for one stage, 214 for two) take
-# tens of minutes, so they run only when named (sby -f hds_cfr_regs.sby
-# shipped1).
+# edges. The single-stage build's closure of 125 edges (task shipped1) takes
+# about 20 minutes, so it runs only when named. With the default build's 214
+# edges the swap spacing was still open after 100 minutes, so that size is
+# not listed.
 
 [tasks]
 stages1: default
 stages2: default
 cover: default
 shipped1
-shipped2
 
 [options]
 stages1:  mode prove
 stages2:  mode prove
 shipped1: mode prove
-shipped2: mode prove
 cover:    mode cover
 cover:    depth 24
 
@@ -32,14 +31,12 @@ cover:    depth 24
 stages1:  abc pdr
 stages2:  abc pdr
 shipped1: abc pdr
-shipped2: abc pdr
 cover:    smtbmc yices
 
 [script]
 stages1:  read_slang --top hds_cfr_regs_formal -G Stages=1 -G HalfLength=2 -G ClosureEdges=6 -f files.f
 stages2:  read_slang --top hds_cfr_regs_formal -G Stages=2 -G HalfLength=2 -G ClosureEdges=6 -f files.f
 shipped1: read_slang --top hds_cfr_regs_formal -G Stages=1 -G HalfLength=2 -G ClosureEdges=125 -f files.f
-shipped2: read_slang --top hds_cfr_regs_formal -G Stages=2 -G HalfLength=2 -G ClosureEdges=214 -f files.f
 cover:    read_slang --top hds_cfr_regs_formal -G Stages=2 -G HalfLength=2 -G ClosureEdges=6 -f files.f
 prep -top hds_cfr_regs_formal
 

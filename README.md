@@ -341,10 +341,11 @@ the engine) are known on every cycle after reset.
   two or more gap slots and gaps already count as zero. Only the CPGs' epoch
   rule acts. A fault in that compare would not be seen by the tests.
 - The engine's formal proof of the bank runs in CI at M = 2 and a closure of
-  6 edges. The proof's tasks shipped1 and shipped2 take the shipped closures of
-  125 and 214 edges and run only when named. shipped1 passed once, in 21
-  minutes, on an earlier revision of the proof harness, and shipped2 had not
-  ended after 70 minutes.
+  6 edges. The proof's task shipped1 takes the single-stage build's closure of
+  125 edges and runs only when named. It passed once, in 21 minutes, on an
+  earlier revision of the proof harness. At the default build's closure of
+  214 edges the proof was still open after 100 minutes, so that size has no
+  task and is not proved.
 - A shadow register of the engine read while its bank is closed returns the
   old set, as in the separator, so a read-modify-write then writes back old
   values (architecture review, ER-2).
