@@ -108,17 +108,7 @@ module hds_cfr_chain_tb;
     forever #(ClockPeriod / 2.0) clk = ~clk;
   end
 
-  // --------------------------------------------------------------------------
-  // Result, printed once
-  // --------------------------------------------------------------------------
-  bit          result_printed;
-  int unsigned watchdog_limit = 400_000;
-
-  function automatic void print_result(bit pass);
-    if (result_printed) return;
-    result_printed = 1'b1;
-    $display("HDS_RESULT %s", pass ? "PASS" : "FAIL");
-  endfunction
+  `include "hds_tb_result.svh"
 
   // --------------------------------------------------------------------------
   // Test
@@ -198,9 +188,9 @@ module hds_cfr_chain_tb;
     #1;
 
     $display("%0d checks, %0d errors, %0d failed assertions", hds_log::checks, hds_log::errors,
-             hds_sva_pkg::failures);
+             checker_failures());
     if (hds_log::checks == 0) $error("the test checked nothing");
-    if (hds_log::errors == 0 && hds_log::checks > 0 && hds_sva_pkg::failures == 0) begin
+    if (hds_log::errors == 0 && hds_log::checks > 0 && checker_failures() == 0) begin
       print_result(1'b1);
       $finish;
     end else begin
@@ -212,16 +202,6 @@ module hds_cfr_chain_tb;
   // --------------------------------------------------------------------------
   // Watchdog
   // --------------------------------------------------------------------------
-  initial begin : watchdog
-    automatic int unsigned cycles = 0;
-    forever begin
-      @(posedge clk);
-      cycles++;
-      if (cycles > watchdog_limit) begin
-        print_result(1'b0);
-        $fatal(1, "watchdog: no end after %0d cycles", watchdog_limit);
-      end
-    end
-  end
+  `include "hds_tb_watchdog.svh"
 
 endmodule
