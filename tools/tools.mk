@@ -19,7 +19,9 @@ sim_random_state = --two-state=random:$(1) --two-state-module $(2)
 SYN_BIN   ?= gatesyn
 SRAM_VLOG := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
 SRAM_OURS := --ours $(SRAM_VLOG)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v \
-             --ours $(SRAM_VLOG)/RM_IHPSG13_2P_256x32_c2_bm_bist.v
+             --ours $(SRAM_VLOG)/RM_IHPSG13_2P_256x32_c2_bm_bist.v \
+             --ours $(SRAM_VLOG)/RM_IHPSG13_2P_core_behavioral_ideal.v \
+             --ours $(SRAM_VLOG)/RM_IHPSG13_2P_64x32_c2.v
 elab_run = $(SYN_BIN) lint --top $(2) --rules chip --no-latches $(SRAM_OURS) -f $(1) \
            $(foreach p,$(3),-G $(p)) > $(4) 2>&1 || { cat $(4); exit 1; }; \
            cat $(4); ! grep -q -E '^(Warning|ERROR)' $(4)
