@@ -41,19 +41,36 @@ SVA_F_phase   := rtl/sva_phase.f
 TB_F    := dv/tb.f
 MODEL_C := dv/model/hds_model.c dv/model/hds_real.c
 
+# Adaptive predistorter: both builds take the same file lists
+DPD_BUILDS         := default phase
+DPD_PARAMS_default := CARTESIAN=1 ADAPT=1
+DPD_PARAMS_phase   := CARTESIAN=0 ADAPT=0
+DPD_RTL_F   := rtl/hds_dpd.f
+DPD_SVA_F   := rtl/dpd_sva.f
+DPD_TB_F    := dv/dpd/tb.f
+DPD_MODEL_C := dv/dpd/model/hds_dpd_model.c dv/dpd/model/hds_dpd_real.c \
+               dv/dpd/plant/hds_dpd_plant.c
+# The engine, the separator's default build and the predistorter in a row
+DPD_CHAIN_F := dv/dpd/chain.f
+
 # Unit benches: name, file list and top
 UNIT_arg  := dv/unit/hds_arg_tb.f hds_arg_tb
 UNIT_asin := dv/unit/hds_asin_tb.f hds_asin_tb
 UNIT_cal  := dv/unit/hds_cal_tb.f hds_cal_tb
 
-.PHONY: all lint elab test sim verilate verilate-cfr mutants clean tools-check $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+# Unit benches of the predistorter, on its own file lists
+DPD_UNIT_dpdaccum  := dv/dpd/unit/hds_dpd_accum_tb.f hds_dpd_accum_tb hds_dpd_accum
+DPD_UNIT_dpdupdate := dv/dpd/unit/hds_dpd_update_tb.f hds_dpd_update_tb hds_dpd_update
+
+.PHONY: all lint elab test sim verilate verilate-cfr verilate-dpd mutants clean tools-check $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
 # ----------------------------------------------------------------------------
 # Lint
 # ----------------------------------------------------------------------------
-lint: $(addprefix lint-,$(BUILDS)) $(addprefix lint-cfr-,$(CFR_BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) $(addprefix lint-cfr-,$(CFR_BUILDS)) \
+      $(addprefix lint-dpd-,$(DPD_BUILDS))
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	verilator --lint-only -Wall --top-module hds_top -f $(RTL_F_$*) -f $(SVA_F_$*) \
@@ -67,10 +84,21 @@ $(addprefix lint-cfr-,$(CFR_BUILDS)): lint-cfr-%:
 	slang --top hds_cfr_top -f $(CFR_RTL_F) -f $(CFR_SVA_F) $(foreach p,$(CFR_PARAMS_$*),-G $(p)) \
 	  -Weverything -Werror -q
 
+$(addprefix lint-dpd-,$(DPD_BUILDS)): lint-dpd-%:
+	verilator --lint-only -Wall --top-module hds_dpd_top -f $(DPD_RTL_F) -f $(DPD_SVA_F) \
+	  $(foreach p,$(DPD_PARAMS_$*),-G$(p)) rtl/lint.vlt
+	slang --top hds_dpd_top -f $(DPD_RTL_F) -f $(DPD_SVA_F) $(foreach p,$(DPD_PARAMS_$*),-G $(p)) \
+	  -Weverything -Werror -q
+
 # ----------------------------------------------------------------------------
 # Structural elaboration
 # ----------------------------------------------------------------------------
-elab: $(addprefix elab-,$(BUILDS)) $(addprefix elab-cfr-,$(CFR_BUILDS))
+elab: $(addprefix elab-,$(BUILDS)) $(addprefix elab-cfr-,$(CFR_BUILDS)) \
+      $(addprefix elab-dpd-,$(DPD_BUILDS))
+
+$(addprefix elab-dpd-,$(DPD_BUILDS)): elab-dpd-%:
+	mkdir -p $(BUILD_DIR)
+	$(call elab_run,$(DPD_RTL_F),hds_dpd_top,$(DPD_PARAMS_$*),$(BUILD_DIR)/elab-dpd-$*.log)
 
 $(addprefix elab-cfr-,$(CFR_BUILDS)): elab-cfr-%:
 	mkdir -p $(BUILD_DIR)
@@ -96,6 +124,17 @@ VL_FLAGS = --binary --timing --assert --timescale 1ns/1ps -O2 -j $(shell nproc) 
 # `make verilate-cfr BUILD=...` leaves in CFR_VL_DIR
 CFR_VL_DIR = $(BUILD_DIR)/verilator-cfr-$(BUILD)
 
+# The predistorter's bench built by Verilator: BENCH=vdpd runs the binary
+# that `make verilate-dpd BUILD=...` leaves in DPD_VL_DIR
+DPD_VL_DIR = $(BUILD_DIR)/verilator-dpd-$(BUILD)
+
+verilate-dpd:
+	mkdir -p $(BUILD_DIR)
+	verilator $(VL_FLAGS) --top-module hds_dpd_tb $(foreach p,$(DPD_PARAMS_$(BUILD)),-G$(p)) \
+	  -f $(DPD_RTL_F) -f $(DPD_SVA_F) -f $(DPD_TB_F) $(DPD_MODEL_C) rtl/lint.vlt \
+	  dv/dpd/tb/hds_dpd_tb.vlt --Mdir $(DPD_VL_DIR) > $(BUILD_DIR)/verilate-dpd-$(BUILD).log 2>&1 \
+	  || { tail -n 30 $(BUILD_DIR)/verilate-dpd-$(BUILD).log; exit 1; }
+
 verilate-cfr:
 	mkdir -p $(BUILD_DIR)
 	verilator $(VL_FLAGS) --top-module hds_cfr_tb $(foreach p,$(CFR_PARAMS_$(BUILD)),-G$(p)) \
@@ -111,7 +150,23 @@ verilate:
 
 sim:
 	mkdir -p $(OUT)
-ifeq ($(BENCH),vcfr)
+ifeq ($(BENCH),vdpd)
+	$(DPD_VL_DIR)/Vhds_dpd_tb +HDS_TEST=$(TEST) +HDS_OUT=$(OUT) +verilator+seed+$(SEED) \
+	  +verilator+error+limit+1000000 $(PLUSARGS) \
+	  $(if $(filter 1,$(RANDOM_STATE)),+verilator+rand+reset+2)
+else ifeq ($(BENCH),dpd)
+	$(call sim_run,$(DPD_RTL_F) $(DPD_SVA_F) $(DPD_TB_F),$(DPD_MODEL_C),hds_dpd_tb,$(SEED),\
+	  $(DPD_PARAMS_$(BUILD)),\
+	  +HDS_TEST=$(TEST) +HDS_OUT=$(OUT) $(PLUSARGS) \
+	  $(if $(filter 1,$(RANDOM_STATE)),$(call sim_random_state,$(SEED),hds_dpd_top)))
+else ifeq ($(BENCH),dpdchain)
+	$(call sim_run,$(DPD_CHAIN_F),$(MODEL_C) $(CFR_MODEL_C) $(DPD_MODEL_C),hds_dpd_chain_tb,$(SEED),,\
+	  +HDS_TEST=$(TEST) +HDS_OUT=$(OUT) $(PLUSARGS))
+else ifneq ($(DPD_UNIT_$(BENCH)),)
+	$(call sim_run,$(DPD_RTL_F) $(DPD_SVA_F) $(word 1,$(DPD_UNIT_$(BENCH))),$(DPD_MODEL_C),\
+	  $(word 2,$(DPD_UNIT_$(BENCH))),$(SEED),,+HDS_TEST=$(TEST) +HDS_OUT=$(OUT) $(PLUSARGS) \
+	  $(if $(filter 1,$(RANDOM_STATE)),$(call sim_random_state,$(SEED),$(word 3,$(DPD_UNIT_$(BENCH))))))
+else ifeq ($(BENCH),vcfr)
 	$(CFR_VL_DIR)/Vhds_cfr_tb +HDS_TEST=$(TEST) +HDS_OUT=$(OUT) +verilator+seed+$(SEED) \
 	  +verilator+error+limit+1000000 $(PLUSARGS) \
 	  $(if $(filter 1,$(RANDOM_STATE)),+verilator+rand+reset+2)

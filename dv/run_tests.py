@@ -16,7 +16,7 @@ import time
 from regression import log_results, read_list
 
 # Benches that Verilator builds once before the runs, with their make target
-PREBUILT = {"vtop": "verilate", "vcfr": "verilate-cfr"}
+PREBUILT = {"vtop": "verilate", "vcfr": "verilate-cfr", "vdpd": "verilate-dpd"}
 
 
 def run_one(words, build_dir, prebuilt):
