@@ -217,7 +217,7 @@ mutants:
 # Formal proofs
 # ----------------------------------------------------------------------------
 FORMAL_DIR  ?= $(BUILD_DIR)/formal
-FORMAL_JOBS := hds_regs hds_in hds_cal_update hds_cal_count hds_cfr_regs
+FORMAL_JOBS := hds_regs hds_in hds_cal_update hds_cal_count hds_cfr_regs hds_dpd_regs hds_dpd_accum
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_JOBS))
 
@@ -246,22 +246,28 @@ COV_JOBS    ?=
 COV_TOPS    := $(addprefix coverage-top-,$(BUILDS))
 COV_UNITS   := coverage-unit-arg coverage-unit-asin coverage-unit-cal
 COV_CFR     := $(addprefix coverage-cfr-,$(sort $(patsubst CFR_PARAMS_%,%,$(filter CFR_PARAMS_%,$(.VARIABLES)))))
+COV_DPD     := $(addprefix coverage-dpd-,$(DPD_BUILDS))
+COV_DPD_UNITS := coverage-dpdunit-dpdaccum coverage-dpdunit-dpdupdate
 
-.PHONY: coverage $(COV_TOPS) $(COV_UNITS) $(COV_CFR)
+.PHONY: coverage $(COV_TOPS) $(COV_UNITS) $(COV_CFR) $(COV_DPD) $(COV_DPD_UNITS)
 
-coverage: $(COV_TOPS) $(COV_UNITS) $(COV_CFR)
+coverage: $(COV_TOPS) $(COV_UNITS) $(COV_CFR) $(COV_DPD) $(COV_DPD_UNITS)
 	python3 dv/coverage/run_coverage.py --list $(COV_LIST) --known dv/known_issues.list \
 	  --build-dir $(COV_DIR) --run-dir $(COV_DIR)/run --data-list $(COV_DIR)/data.list \
-	  --cfr-data-list $(COV_DIR)/data-cfr.list $(if $(COV_JOBS),--jobs $(COV_JOBS))
+	  --cfr-data-list $(COV_DIR)/data-cfr.list --dpd-data-list $(COV_DIR)/data-dpd.list \
+	  $(if $(COV_JOBS),--jobs $(COV_JOBS))
 	verilator_coverage --write $(COV_DIR)/merged.dat $$(cat $(COV_DIR)/data.list)
 	verilator_coverage --write $(COV_DIR)/merged-cfr.dat $$(cat $(COV_DIR)/data-cfr.list)
-	rm -rf $(COV_DIR)/annotated $(COV_DIR)/annotated-cfr
+	verilator_coverage --write $(COV_DIR)/merged-dpd.dat $$(cat $(COV_DIR)/data-dpd.list)
+	rm -rf $(COV_DIR)/annotated $(COV_DIR)/annotated-cfr $(COV_DIR)/annotated-dpd
 	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-all $(COV_DIR)/merged.dat \
 	  > $(COV_DIR)/annotate.log
 	verilator_coverage --annotate $(COV_DIR)/annotated-cfr --annotate-all \
 	  $(COV_DIR)/merged-cfr.dat > $(COV_DIR)/annotate-cfr.log
+	verilator_coverage --annotate $(COV_DIR)/annotated-dpd --annotate-all \
+	  $(COV_DIR)/merged-dpd.dat > $(COV_DIR)/annotate-dpd.log
 	python3 dv/coverage/coverage_report.py --data $(COV_DIR)/merged.dat \
-	  --cfr-data $(COV_DIR)/merged-cfr.dat \
+	  --cfr-data $(COV_DIR)/merged-cfr.dat --dpd-data $(COV_DIR)/merged-dpd.dat \
 	  --exclusions dv/coverage/exclusions.tsv --plan dv/coverage/cover_points.tsv \
 	  --report $(COV_DIR)/report.txt
 
@@ -285,6 +291,20 @@ $(COV_CFR): coverage-cfr-%:
 	  -f $(CFR_RTL_F) -f $(CFR_SVA_F) -f $(CFR_TB_F) $(CFR_MODEL_C) rtl/lint.vlt \
 	  dv/cfr/tb/hds_cfr_tb.vlt --Mdir $(COV_DIR)/cfr-$* > $(COV_DIR)/build-cfr-$*.log 2>&1 \
 	  || { tail -n 30 $(COV_DIR)/build-cfr-$*.log; exit 1; }
+
+$(COV_DPD): coverage-dpd-%:
+	mkdir -p $(COV_DIR)
+	verilator $(COV_FLAGS) --top-module hds_dpd_tb $(foreach p,$(DPD_PARAMS_$*),-G$(p)) \
+	  -f $(DPD_RTL_F) -f $(DPD_SVA_F) -f $(DPD_TB_F) $(DPD_MODEL_C) rtl/lint.vlt \
+	  dv/dpd/tb/hds_dpd_tb.vlt --Mdir $(COV_DIR)/dpd-$* > $(COV_DIR)/build-dpd-$*.log 2>&1 \
+	  || { tail -n 30 $(COV_DIR)/build-dpd-$*.log; exit 1; }
+
+$(COV_DPD_UNITS): coverage-dpdunit-%:
+	mkdir -p $(COV_DIR)
+	verilator $(COV_FLAGS) --top-module $(word 2,$(DPD_UNIT_$*)) -f $(DPD_RTL_F) \
+	  -f $(DPD_SVA_F) -f $(word 1,$(DPD_UNIT_$*)) $(DPD_MODEL_C) rtl/lint.vlt \
+	  --Mdir $(COV_DIR)/$* > $(COV_DIR)/build-$*.log 2>&1 \
+	  || { tail -n 30 $(COV_DIR)/build-$*.log; exit 1; }
 
 clean:
 	rm -rf $(BUILD_DIR)

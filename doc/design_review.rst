@@ -191,3 +191,52 @@ ER-5    medium    Input (31,467, 28,018) as an isolated peak at    The bound is 
                   stated bound of 2 LSB, because the magnitude's                                                    ``cfr skips_5db``
                   rounding and the per-rail rounding add.
 ======  ========  ===============================================  ===============================================  ====================================
+
+Adaptive predistorter
+=====================
+
+The predistorter's plan was reviewed by a reader who had no part in it. The
+reader recounted the correction path at 33 cycles or less, found that the
+pass fits in the adaptation period, that the cross term of each bin is
+n·(a1² − a2²), and that both RAMs map to two-port macros, and showed the four
+faults DPD-1 to DPD-4 below. DPD-5 came out of a double-precision run of the
+fixed method. The table gives each fault with its fix and the test that covers
+it.
+
+======  ========  ===============================================  ===============================================  ====================================
+ID      Severity  Failing case                                     Fix                                              Covered by
+======  ========  ===============================================  ===============================================  ====================================
+DPD-1   high      The separator's calibration converged on the     The bank holds o1 and o2 beside a1 and a2,       ``dpdchain chain``,
+                  plant leaves offsets of about -8 and +8          copied from the separator's active bank. The     ``dpd offsets``
+                  degrees. A reference built from the raw phase    reference uses theta_k - o_k, and a swap that
+                  words then differs from the limited input by     changes any of the four restarts adaptation.
+                  -17 dB EVM, and the predistorter drives the
+                  output toward it (the chain ends near -17 dB).
+DPD-2   high      Lower-limited and idle samples have an           No clamp on the outphasing. Only the programmed  ``dpd lower_limit``,
+                  outphasing of exactly a half turn (bin 32).      limit on c and d applies, so a correction may    ``dpd lower_limit_mirror``
+                  The plant turns the branches by +10 and -8       cross the half turn.
+                  degrees there, and the best correction
+                  (d = -8.6, c = +4.3 degrees) is reachable, but
+                  a clamp to the bin's side of the half turn
+                  pins d of bin 32 at zero, and the lower-limited
+                  samples alone leave -29 dB.
+DPD-3   high      The bin RAM is not reset, and a restart drops    A 64-bit touched mask, cleared by reset, at      ``dpd restart_between_blocks``,
+                  the pass that would have cleared it. After a     every restart and at every block start: the      ``dpd restart_mid_pass``,
+                  reset the first block adds to unknown words,     first update of a bin in a block writes instead  ``dpd reset_mid_pass``,
+                  and after a delay change in mid-block the next   of adding, and the pass reads an unmarked bin    ``dpd delay_change``,
+                  block adds to 2,000 misaligned pairs. Both       as empty.                                        ``dpd random_init_random``,
+                  pass the block-level quality test.                                                                bin read-modify-write proof
+DPD-4   medium    The uncorrected plant gives -12.8 dB EVM, a      Qmin compares rho squared and defaults to 0.90,  ``dpd first_blocks`` on 8 seeds,
+                  normalized correlation of 0.950. Over 37         between the population of a delay off by one     ``dpd delay_off_by_one``
+                  blocks it ran from 0.946 to 0.954, and 13 were   (0.80) and that of the correct delay.
+                  refused at a threshold of 0.95, so the first
+                  updates depended on the seed and the
+                  adaptation period was missed.
+DPD-5   high      With DPD-2's clamp removed, the per-bin solve    A ridge rho = eta·(Scc + Sdd)/2 toward zero in   ``dpd converge`` (stability from
+                  converged to -45.6 dB on the plant and decayed   each bin's solve, with eta = 1/64. In double     the 16th to the 64th update),
+                  to -41.6 dB over 32 updates, and the mirrored    precision the plant then holds -45.0 dB or       ``dpd mirror``
+                  plant fell from -35 to -24 dB. Near the null     better from the 16th to the 64th update, and
+                  s_c and s_d are nearly parallel, and the common  the mirror improves to -38.7 dB.
+                  correction of bins 29 to 32 drifted to the
+                  45 degree limit.
+======  ========  ===============================================  ===============================================  ====================================

@@ -19,11 +19,12 @@ missing or unreadable data, an exclusion without a reason or matching nothing,
 an exclusion on code that was reached, or a planned cover point missing from
 the data.
 
-The crest-factor reduction engine (rtl/hds_cfr_*.sv) is reported after the
-separator from the merged data of its own bench, with its own totals, limits,
-exclusions and cover points (named cfr_* or hds_cfr_*). The separator's figures
-take the separator's data and files alone, the shared files included, so
-neither design changes the other's figures."""
+The crest-factor reduction engine (rtl/hds_cfr_*.sv) and the adaptive
+predistorter (rtl/hds_dpd_*.sv) are reported after the separator, each from the
+merged data of its own benches, with its own totals, limits, exclusions and
+cover points (named cfr_* or hds_cfr_*, and dpd_* or hds_dpd_*). The
+separator's figures take the separator's data and files alone, the shared files
+included, so no design changes another's figures."""
 
 import argparse
 import collections
@@ -45,6 +46,11 @@ ENGINE_UNITS = {
     "hds_cfr_regs": ["hds_cfr_regs"],
     "hds_cfr_top": ["hds_cfr_top"],
 }
+
+# Units of the predistorter: each unit with the sub-modules named after it
+PREDISTORTER_PREFIX = "hds_dpd_"
+PREDISTORTER_UNITS = ["hds_dpd_top", "hds_dpd_apply", "hds_dpd_capture", "hds_dpd_accum",
+                      "hds_dpd_update", "hds_dpd_regs"]
 
 
 class Failure(Exception):
@@ -107,36 +113,57 @@ def engine_unit_of(path):
     return stem
 
 
-def is_engine_file(path):
-    return os.path.basename(path).startswith(ENGINE_PREFIX)
+def predistorter_unit_of(path):
+    stem = os.path.splitext(os.path.basename(path))[0]
+    for unit in PREDISTORTER_UNITS:
+        if stem == unit or stem.startswith(unit + "_"):
+            return unit
+    return stem
 
 
-def is_engine_point(name):
-    return name.startswith("cfr_") or name.startswith(ENGINE_PREFIX)
+def family_of_file(path):
+    name = os.path.basename(path)
+    if name.startswith(ENGINE_PREFIX):
+        return "engine"
+    if name.startswith(PREDISTORTER_PREFIX):
+        return "predistorter"
+    return "separator"
+
+
+def family_of_point(name):
+    if name.startswith("cfr_") or name.startswith(ENGINE_PREFIX):
+        return "engine"
+    if name.startswith("dpd_") or name.startswith(PREDISTORTER_PREFIX):
+        return "predistorter"
+    return "separator"
 
 
 class Design:
     """What one report section measures: files, units, exclusions and points."""
 
-    def __init__(self, title, units, unit_function, engine, prefix):
+    def __init__(self, title, units, unit_function, family, prefix):
         self.title = title
         self.units = units
         self.unit_of = unit_function
-        self.engine = engine
+        self.family = family
         self.prefix = prefix
 
     def owns_file(self, path):
-        return is_engine_file(path) == self.engine
+        return family_of_file(path) == self.family
 
     def owns_point(self, name):
-        return is_engine_point(name) == self.engine
+        return family_of_point(name) == self.family
 
 
 SEPARATOR = Design("Line and branch coverage of the RTL (rtl/*.sv), after exclusions",
-                   UNITS, unit_of, engine=False, prefix="")
+                   UNITS, unit_of, family="separator", prefix="")
 ENGINE = Design("Line and branch coverage of the crest-factor reduction engine "
                 "(rtl/hds_cfr_*.sv), after exclusions",
-                list(ENGINE_UNITS), engine_unit_of, engine=True, prefix="engine: ")
+                list(ENGINE_UNITS), engine_unit_of, family="engine", prefix="engine: ")
+PREDISTORTER = Design("Line and branch coverage of the adaptive predistorter "
+                      "(rtl/hds_dpd_*.sv), after exclusions",
+                      PREDISTORTER_UNITS, predistorter_unit_of, family="predistorter",
+                      prefix="predistorter: ")
 
 
 # ============================================================================
@@ -433,6 +460,8 @@ def main():
     parser.add_argument("--data", required=True, help="merged coverage data")
     parser.add_argument("--cfr-data", required=True,
                         help="merged coverage data of the engine's bench")
+    parser.add_argument("--dpd-data", required=True,
+                        help="merged coverage data of the predistorter's benches")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--plan", required=True, help="cover points of the test plan")
     parser.add_argument("--report", required=True, help="written: the full report")
@@ -446,7 +475,8 @@ def main():
     except (Failure, OSError, UnicodeDecodeError) as error:
         failures.append(f"check could not run: {error}")
         plan_rows = []
-    for design, data_path in ((SEPARATOR, args.data), (ENGINE, args.cfr_data)):
+    for design, data_path in ((SEPARATOR, args.data), (ENGINE, args.cfr_data),
+                              (PREDISTORTER, args.dpd_data)):
         out, design_failures = report(design, data_path, args, plan_rows)
         sections.append(out)
         failures += design_failures

@@ -6,10 +6,11 @@
 each writing its own coverage data, and lists the data of the passing runs for
 the merge. The top and vtop lines both run on the Verilator top-level build, so
 a test named on both is run once, and the cfr and vcfr lines likewise on the
-engine's build. The engine's data goes to a list of its own. Check scripts are
-not run, because they read the dumps and add nothing to coverage. The chain
-bench has no coverage build: each design's code is measured by its own benches,
-so its lines are listed as not run."""
+engine's build, and the dpd and vdpd lines on the predistorter's. The engine's
+data and the predistorter's go to lists of their own. Check scripts are not
+run, because they read the dumps and add nothing to coverage. The chain
+benches have no coverage build: each design's code is measured by its own
+benches, so their lines are listed as not run."""
 
 import argparse
 import collections
@@ -31,18 +32,24 @@ BINARIES = {
     "cal": ("cal", "Vhds_cal_tb"),
     "cfr": ("cfr-{build}", "Vhds_cfr_tb"),
     "vcfr": ("cfr-{build}", "Vhds_cfr_tb"),
+    "dpd": ("dpd-{build}", "Vhds_dpd_tb"),
+    "vdpd": ("dpd-{build}", "Vhds_dpd_tb"),
+    "dpdaccum": ("dpdaccum", "Vhds_dpd_accum_tb"),
+    "dpdupdate": ("dpdupdate", "Vhds_dpd_update_tb"),
 }
 
-# Benches whose data is merged into the engine's figures
+# Benches whose data is merged into the engine's and the predistorter's figures
 ENGINE_BENCHES = {"cfr"}
+PREDISTORTER_BENCHES = {"dpd", "dpdaccum", "dpdupdate"}
 
 # Benches of the list that run on no coverage build, with the reason
 NOT_RUN = {
     "chain": "the chain bench has no coverage build",
+    "dpdchain": "the chain bench has no coverage build",
 }
 
 # Benches of the simulator and their Verilator builds, run once for both
-SAME_BUILD = {"vtop": "top", "vcfr": "cfr"}
+SAME_BUILD = {"vtop": "top", "vcfr": "cfr", "vdpd": "dpd"}
 
 
 def read_tests(path):
@@ -105,6 +112,8 @@ def main():
     parser.add_argument("--data-list", required=True, help="written: data files to merge")
     parser.add_argument("--cfr-data-list", required=True,
                         help="written: data files of the engine's runs to merge")
+    parser.add_argument("--dpd-data-list", required=True,
+                        help="written: data files of the predistorter's runs to merge")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
@@ -123,6 +132,7 @@ def main():
     passed = failed = known_failed = 0
     data_files = []
     engine_files = []
+    predistorter_files = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {key: pool.submit(run_one, key, args.build_dir, args.run_dir, args.timeout)
                    for key in keys}
@@ -131,7 +141,12 @@ def main():
             name = "-".join(key)
             if ok:
                 passed += 1
-                (engine_files if key[0] in ENGINE_BENCHES else data_files).append(data)
+                if key[0] in ENGINE_BENCHES:
+                    engine_files.append(data)
+                elif key[0] in PREDISTORTER_BENCHES:
+                    predistorter_files.append(data)
+                else:
+                    data_files.append(data)
                 print(f"PASS   {name}  {seconds:6.1f} s")
             elif key in known:
                 known_failed += 1
@@ -142,12 +157,13 @@ def main():
 
     for bench, count in sorted(skipped.items()):
         print(f"NOT RUN  {count} {bench} lines: {NOT_RUN[bench]}")
-    for path, files in ((args.data_list, data_files), (args.cfr_data_list, engine_files)):
+    for path, files in ((args.data_list, data_files), (args.cfr_data_list, engine_files),
+                        (args.dpd_data_list, predistorter_files)):
         with open(path, "w", encoding="utf-8") as handle:
             handle.write("".join(f"{name}\n" for name in files))
     print(f"coverage runs: {passed} passed, {failed} failed, {known_failed} known issues, "
           f"{time.time() - start:.0f} s")
-    return 1 if failed or not data_files or not engine_files else 0
+    return 1 if failed or not data_files or not engine_files or not predistorter_files else 0
 
 
 if __name__ == "__main__":
