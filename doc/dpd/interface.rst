@@ -179,8 +179,8 @@ toward the block in progress when all of the following hold:
 * adaptation is active (CTRL.ENABLE and CTRL.ADAPT both set) and a block is
   collecting pairs at edge n (see Adaptation cycle);
 * a beat is accepted at edge n;
-* the record of edge m = n − d exists, that is, m lies after the edge at which
-  the block's collection began when that start was a restart;
+* if the block began with a restart at edge r, the record was presented after
+  edge r (m > r);
 * the record's ``out_valid`` bit is set;
 * the record's pointer equals the active pointer at edge n;
 * the block has fewer than 2^L counted pairs.
