@@ -88,7 +88,7 @@ $(addprefix lint-dpd-,$(DPD_BUILDS)): lint-dpd-%:
 	verilator --lint-only -Wall --top-module hds_dpd_top -f $(DPD_RTL_F) -f $(DPD_SVA_F) \
 	  $(foreach p,$(DPD_PARAMS_$*),-G$(p)) rtl/lint.vlt
 	slang --top hds_dpd_top -f $(DPD_RTL_F) -f $(DPD_SVA_F) $(foreach p,$(DPD_PARAMS_$*),-G $(p)) \
-	  -Weverything -Werror -q
+	  -Weverything -Werror -q --suppress-warnings rtl/hds_pkg.sv,rtl/hds_dpd_pkg.sv
 
 # ----------------------------------------------------------------------------
 # Structural elaboration
@@ -325,12 +325,20 @@ SYN_CFR_DIR_default ?= $(BUILD_DIR)/synth-cfr-default
 SYN_CFR_DIR_single  ?= $(BUILD_DIR)/synth-cfr-single
 SYN_CFR_STAGES_default = $(SYN_CFR_DIR_default)/stages
 
-.PHONY: synth $(addprefix synth-,$(BUILDS)) $(addprefix synth-cfr-,$(CFR_BUILDS))
+SYN_DPD_DIR_default ?= $(BUILD_DIR)/synth-dpd-default
+SYN_DPD_DIR_phase   ?= $(BUILD_DIR)/synth-dpd-phase
+SYN_DPD_STAGES_default = $(SYN_DPD_DIR_default)/stages
 
-synth: $(addprefix synth-,$(BUILDS)) $(addprefix synth-cfr-,$(CFR_BUILDS))
+.PHONY: synth $(addprefix synth-,$(BUILDS)) $(addprefix synth-cfr-,$(CFR_BUILDS)) \
+        $(addprefix synth-dpd-,$(DPD_BUILDS))
+
+synth: $(addprefix synth-,$(BUILDS)) $(addprefix synth-cfr-,$(CFR_BUILDS)) $(addprefix synth-dpd-,$(DPD_BUILDS))
 
 $(addprefix synth-,$(BUILDS)): synth-%:
 	$(call synth_run,$(RTL_F_$*),$(SYN_TOP),$(PARAMS_$*),$(SYN_SDC),$(SYN_DIR_$*),$(SYN_LIBS_$*),$(SYN_UNITS_$*),$(SYN_MACROS_$*),$(SYN_STAGES_$*))
+
+$(addprefix synth-dpd-,$(DPD_BUILDS)): synth-dpd-%:
+	$(call synth_run,$(DPD_RTL_F),$(SYN_DPD_TOP),$(DPD_PARAMS_$*),$(SYN_DPD_SDC),$(SYN_DPD_DIR_$*),$(SYN_DPD_LIBS_$*),$(SYN_DPD_UNITS_$*),$(SYN_DPD_MACROS_$*),$(SYN_DPD_STAGES_$*))
 
 $(addprefix synth-cfr-,$(CFR_BUILDS)): synth-cfr-%:
 	$(call synth_run,$(CFR_RTL_F),$(SYN_CFR_TOP),$(CFR_PARAMS_$*),$(SYN_CFR_SDC),$(SYN_CFR_DIR_$*),$(SYN_CFR_LIBS_$*),$(SYN_CFR_UNITS_$*),$(SYN_CFR_MACROS_$*),$(SYN_CFR_STAGES_$*))

@@ -19,3 +19,16 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/hds_top.sv" -match "*regs_cal_*"
 // The engine's bound checkers disable their properties on rst_n in the same
 // way, which Verilator reports at the engine's top.
 lint_off -rule SYNCASYNCNET -file "*rtl/hds_cfr_top.sv"
+
+// The predistorter's bound checkers disable their properties on rst_n in the
+// same way, which Verilator reports at its top.
+lint_off -rule SYNCASYNCNET -file "*rtl/hds_dpd_top.sv"
+
+// The phase build has no estimator, so the settings and the active copy's
+// scalars have no reader there. The default build reads them all.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hds_dpd_top.sv" -match "*regs_adapt_*"
+
+// The predistorter takes only the rotator's formats from the separator's
+// package, and the phase build uses only part of its own.
+lint_off -rule UNUSEDPARAM -file "*rtl/hds_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/hds_dpd_pkg.sv"

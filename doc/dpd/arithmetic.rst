@@ -92,7 +92,7 @@ Step   Value                                                       Width
 a1 and a2 are unsigned UQ1.15 integers (0 to 65,535). h = (h_re + j h_im) ·
 2^−sh is the gain inverse of the last accepted block (see Gain inverse), with
 h_re and h_im signed 19-bit integers and sh from 0 to 47. In a measuring block
-h is undefined and steps 7 to 11 do not matter, because no pass reads them.
+h is zero and steps 7 to 11 do not matter, because no pass reads them.
 The bin of step 9 is the entry nearest to the uncorrected outphasing, and
 bin 0 takes the outphasing angles within half an entry of zero on both sides.
 
@@ -158,7 +158,7 @@ more.
 a ⊖ b is a ⊕ (−b).
 
 **Quotient a ⊘ b**, b not zero. Zero if a is zero. Otherwise
-Q = floor(M_a · 2^18 / M_b), which lies in (2^17, 2^19). If Q ≥ 2^18,
+Q = floor(M_a · 2^18 / M_b), which lies in [2^17, 2^19). If Q ≥ 2^18,
 M = floor(Q / 2) and X = X_a − X_b, else M = Q and X = X_a − X_b − 1. The sign
 is s_a XOR s_b.
 
@@ -197,6 +197,11 @@ blocks use, h = E / C = E · C* / |C|²:
 3. sh = 17 − X_h, limited to the range 0 to 47.
 
 Then h · y = (h_re + j h_im) · y · 2^−sh is the feedback in the units of x.
+Because |h| ≥ √(E/Y), sh never exceeds 42. The lower limit is reached only by a
+block whose feedback is about 2^18 times weaker than its reference, whose h is
+then too small by 2^(X_h − 17). Such a block passes the tests only with a QMIN
+near zero. A restart sets h to zero (h_re = h_im = 0, sh = 0), so the errors of
+a measuring block are −x, and no pass reads them.
 
 Pass
 ----
@@ -233,8 +238,10 @@ Step   Value
 8      step_c = int((Δc ⊗ KS) · 2^−m),  step_d = int((Δd ⊗ KS) · 2^−m)
 9      c2' = c2 − step_c,  d2' = d2 − step_d
 10     each of c2' and d2' limited to [−512·L_c, 512·L_c]; the bin is
-       clamped when either was limited
-11     T1'[b] = floor((c2' + d2') / 2),  T2'[b] = floor((c2' − d2') / 2)
+       clamped when either lay outside that range (a value equal to a
+       limit is not clamped)
+11     T1'[b] = floor((c2' + d2') / 2) mod 2^24,
+       T2'[b] = floor((c2' − d2') / 2) mod 2^24, as signed 24-bit entries
 =====  ================================================================
 
 Step 5 is the regularized system [A11, SCD; SCD, A22]·[Δc; Δd] = [b1; b2] of
@@ -244,7 +251,10 @@ that the common correction near the null cannot drift. The step is
 c ← c − μ·Δc with μ = 2^−m, in c2 units (1/512 LSB). The clamp limits c and d
 to ±L_c LSB and nothing else, so a correction may take the corrected
 outphasing across a half turn. A bin that no pair reached has zero sums, so
-ρ = 0, b1 = b2 = 0, and its entries are written back unchanged.
+ρ = 0, b1 = b2 = 0, and its entries are written back unchanged, unless c or d
+lies beyond the limit, which then clamps it. Step 11 keeps the entries modulo
+2^24, which is modulo one turn, so a limit above 16,383 LSB can wrap an entry
+to the same phase with the other sign.
 
 The pass writes T1'[b] and T2'[b] of every bin into the shadow copy. It
 reports the number of bins clamped (0 to 64) and, when it is not zero, sets

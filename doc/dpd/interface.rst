@@ -287,9 +287,10 @@ In reset ``out_valid`` and ``fb_axis_tready`` are low, ``pready`` is low and
 no APB transfer completes. Reset clears both copies of the bank to the reset
 set (every table entry zero, a1 = a2 = 0.5, o1 = o2 = 0), returns every
 setting and flag to its reset value, clears h and the adaptation state, and
-drops the slots in flight. The first cycle after reset accepts an APB access,
-a sample and a feedback beat. The line and the bin RAM are not reset, and the
-rules above keep their old contents out of every block.
+drops the slots in flight. The first cycle after reset accepts an APB access
+and a sample. ``fb_axis_tready`` rises at the first edge after reset, so the
+first beat is accepted at the second edge. The line and the bin RAM are not
+reset, and the rules above keep their old contents out of every block.
 
 The slots that entered before reset never reach the outputs, and
 ``out_valid`` stays low for N edges after reset unless a valid sample entered
