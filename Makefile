@@ -62,7 +62,7 @@ UNIT_cal  := dv/unit/hds_cal_tb.f hds_cal_tb
 DPD_UNIT_dpdaccum  := dv/dpd/unit/hds_dpd_accum_tb.f hds_dpd_accum_tb hds_dpd_accum
 DPD_UNIT_dpdupdate := dv/dpd/unit/hds_dpd_update_tb.f hds_dpd_update_tb hds_dpd_update
 
-.PHONY: all lint elab test sim verilate verilate-cfr verilate-dpd mutants clean tools-check $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint elab test sim verilate verilate-cfr verilate-dpd model-check-dpd mutants clean tools-check $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
@@ -193,7 +193,16 @@ else
 	  $(if $(filter 1,$(RANDOM_STATE)),$(call sim_random_state,$(SEED),hds_$(BENCH))))
 endif
 
-test:
+# Self-test of the predistorter's bit-exact model, with its pass numbers
+# checked in exact fractions
+model-check-dpd:
+	mkdir -p $(BUILD_DIR)
+	$(CC) -O2 -Wall -Wextra -Werror -Idv/dpd/model -Idv/model dv/dpd/model/hds_dpd_model_test.c \
+	  dv/dpd/model/hds_dpd_real.c dv/model/hds_model.c -lm -o $(BUILD_DIR)/hds_dpd_model_test
+	$(BUILD_DIR)/hds_dpd_model_test
+	python3 dv/dpd/scripts/check_pass_numbers.py $(BUILD_DIR)/hds_dpd_model_test 4000 7
+
+test: model-check-dpd
 	python3 dv/run_tests.py --list dv/tests.list --known dv/known_issues.list \
 	  --build-dir $(BUILD_DIR)
 
