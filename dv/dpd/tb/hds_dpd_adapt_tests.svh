@@ -1,0 +1,306 @@
+// ============================================================================
+// hds_dpd_adapt_tests.svh : adaptation, restart and reset tests
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// offsets: nonzero o1 and o2 and unequal amplitudes in the reference
+// ----------------------------------------------------------------------------
+class hds_dpd_offsets_test extends hds_dpd_adapt_test;
+  function new();
+    super.new("offsets");
+  endfunction
+
+  virtual task run();
+    start();
+    env.write_shadow_scalars(16'h4800, 16'h3900, 16'h0123, 16'hFE80);
+    env.swap_in();
+    env.write_shadow_scalars(16'h4800, 16'h3900, 16'h0123, 16'hFE80);
+    env.swap_in();
+    env.set_ctrl(1'b1);
+    traffic_with_plant();
+    env.start_adaptation();
+    updates(2);
+
+    // A published update that changes the offsets restarts adaptation
+    env.write_shadow_scalars(16'h4800, 16'h3900, 16'h0200, 16'h0040);
+    updates(1);
+    updates(1);
+    env.read_status();
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// zero_feedback: every block refused for energy
+// ----------------------------------------------------------------------------
+class hds_dpd_zero_feedback_test extends hds_dpd_adapt_test;
+  function new();
+    super.new("zero_feedback");
+  endfunction
+
+  virtual task run();
+    hds_dpd_random_source source = new(0);
+    bit [31:0]            data;
+    start();
+    env.samples.source = source;
+    env.fb.set_mode(FbZero);
+    env.poll = 1'b1;
+    env.write(RegDelay, 32'd3);
+    env.write(RegIntEn, 32'h1);
+    env.set_ctrl(1'b1, 1'b1);
+    env.wait_decisions(3, 3 * 5000);
+    env.read_status();
+    check(env.regs.blocks_refused == env.regs.blocks_decided,
+          $sformatf("%0d of %0d blocks refused", env.regs.blocks_refused, env.regs.blocks_decided));
+    check(env.regs.last_decided_reason == ReasonEnergy, "the refusal was not for energy");
+    check(env.regs.passes == 0, "a pass ran on zero feedback");
+    env.read(RegLastQuality, data);
+
+    // The plant with a threshold that refuses every block for quality, then
+    // with a threshold of zero, which refuses nothing
+    env.write(RegQmin, 32'hFFFF);
+    env.fb.use_plant(FbPlantOut, PlantHarsh, int'($urandom()), 3);
+    env.wait_decisions(2, 2 * 5000);
+    check(env.regs.last_decided_reason == ReasonQuality, "the refusal was not for quality");
+    env.start_adaptation();
+    env.write(RegQmin, 32'h0);
+    env.wait_decisions(2, 2 * 5000);
+    check(env.regs.last_decided_reason == ReasonNone, "a QMIN of zero refused a block");
+    env.read_status();
+    env.read_bank();
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// delay_ends: d = 0 with the plant on the input words, d = 255 with the plant
+// on the outputs
+// ----------------------------------------------------------------------------
+class hds_dpd_delay_ends_test extends hds_dpd_adapt_test;
+  function new();
+    super.new("delay_ends");
+  endfunction
+
+  virtual task run();
+    start();
+    env.set_ctrl(1'b1);
+    traffic_with_plant(PlantHarsh, 0);
+    env.start_adaptation();
+    updates(2);
+    env.set_ctrl(1'b1);
+    traffic_with_plant(PlantHarsh, 255);
+    env.start_adaptation();
+    updates(2);
+    env.read_status();
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// fb_gaps: feedback beats missing inside blocks
+// ----------------------------------------------------------------------------
+class hds_dpd_fb_gaps_test extends hds_dpd_adapt_test;
+  function new();
+    super.new("fb_gaps");
+  endfunction
+
+  virtual task run();
+    start();
+    env.set_ctrl(1'b1);
+    traffic_with_plant(PlantHarsh, 2, 30);
+    env.fb.gap_permille = 150;
+    env.start_adaptation();
+    updates(2);
+    env.read_status();
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// delay_change: d changed in mid-block, and written with the same value
+// ----------------------------------------------------------------------------
+class hds_dpd_delay_change_test extends hds_dpd_adapt_test;
+  function new();
+    super.new("delay_change");
+  endfunction
+
+  virtual task run();
+    start();
+    env.set_ctrl(1'b1);
+    traffic_with_plant(PlantHarsh, 1);
+    env.start_adaptation();
+    updates(1);
+    wait_state(StCollect, 20_000);
+    env.wait_cycles(1000);
+    env.write(RegDelay, 32'd1);
+    env.wait_cycles(500);
+    env.fb.set_mode(FbPlantOut, 4);
+    env.write(RegDelay, 32'd4);
+    env.settle();
+    check(env.regs.restarts >= 2, "no restart on the change of d");
+    updates(2);
+    env.read_status();
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// shadow_write_adapting: table writes end with PSLVERR, scalars land
+// ----------------------------------------------------------------------------
+class hds_dpd_shadow_write_adapting_test extends hds_dpd_adapt_test;
+  function new();
+    super.new("shadow_write_adapting");
+  endfunction
+
+  virtual task run();
+    start();
+    env.set_ctrl(1'b1);
+    traffic_with_plant();
+    env.start_adaptation();
+    env.wait_cycles(20);
+    env.wait_open();
+    for (int k = 0; k < 8; k++) begin
+      env.apb.write_expect_error(RegT1Shadow + 12'(4 * $urandom_range(63)), $urandom(), 4'hF,
+                                 "shadow table while adapting");
+      env.apb.write_expect_error(RegT2Shadow + 12'(4 * $urandom_range(63)), $urandom(), 4'hF,
+                                 "shadow table while adapting");
+    end
+    updates(1);
+
+    // During the pass: a table write fails, a scalar write lands and is
+    // published, and an armed strobe is missed and stays armed until the
+    // pass's swap clears it
+    wait_state(StPass, 30_000);
+    env.apb.write_expect_error(RegT1Shadow, 32'h1234, 4'hF, "shadow table during the pass");
+    env.write(RegScalarShadow + 8, 32'h0010);
+    env.arm();
+    env.strobe.pulse();
+    updates(1);
+    updates(1);
+
+    // A strobe swap while a block collects publishes software's shadow and
+    // restarts adaptation
+    wait_state(StCollect, 30_000);
+    env.wait_cycles(300);
+    env.arm();
+    env.strobe.pulse();
+    env.wait_cycles(20);
+    updates(1);
+    env.set_ctrl(1'b1);
+    env.wait_open();
+    env.write(RegT1Shadow, 32'h1234);
+    env.read_bank();
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// restart_between_blocks and restart_mid_pass
+// ----------------------------------------------------------------------------
+class hds_dpd_restart_test extends hds_dpd_adapt_test;
+  bit mid_pass;
+
+  function new(string name, bit mid_pass);
+    super.new(name);
+    this.mid_pass = mid_pass;
+  endfunction
+
+  virtual task run();
+    start();
+    env.set_ctrl(1'b1);
+    traffic_with_plant();
+    env.start_adaptation();
+    updates(1);
+    for (int round = 0; round < 3; round++) begin
+      int unsigned decided = env.regs.blocks_decided;
+      if (mid_pass) begin
+        wait_state(StPass, 30_000);
+        env.wait_cycles($urandom_range(50));
+      end else begin
+        while (env.regs.blocks_decided == decided) env.next_cycle();
+        env.wait_cycles($urandom_range(20));
+      end
+      case (round)
+        0: begin
+          env.set_ctrl(1'b1);
+          env.set_ctrl(1'b1, 1'b1);
+        end
+        1: begin
+          env.write(RegDelay, 32'd2);
+          env.fb.set_mode(FbPlantOut, 2);
+        end
+        default: begin
+          env.set_ctrl(1'b0);
+          env.wait_cycles(10);
+          env.set_ctrl(1'b1, 1'b1);
+        end
+      endcase
+      updates(1);
+    end
+    env.read_status();
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// reset_mid_pass and reset between blocks: the next pass from the reset set
+// ----------------------------------------------------------------------------
+class hds_dpd_reset_mid_pass_test extends hds_dpd_adapt_test;
+  function new();
+    super.new("reset_mid_pass");
+  endfunction
+
+  virtual task run();
+    start();
+    env.set_ctrl(1'b1);
+    traffic_with_plant();
+    env.start_adaptation();
+    updates(1);
+    wait_state(StPass, 30_000);
+    env.wait_cycles($urandom_range(30));
+    env.reset_async($urandom_range(11000));
+
+    // First cycle after reset: an APB access
+    env.read(RegBankStatus, env.apb.last_rdata);
+    env.set_ctrl(1'b1);
+    traffic_with_plant();
+    env.start_adaptation();
+    updates(2);
+    env.read_status();
+    check(env.cov.counts[CovResetMidPass] == 1, "the reset did not fall in a pass");
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// reset_traffic: resets in mid-traffic at any offset in the cycle, each
+// followed by an APB access and a sample in the first cycle after it
+// ----------------------------------------------------------------------------
+class hds_dpd_reset_traffic_test extends hds_dpd_base_test;
+  function new();
+    super.new("reset_traffic");
+  endfunction
+
+  virtual task run();
+    hds_dpd_random_source source = new(100);
+    hds_dpd_tables        tables = new();
+    start();
+    env.samples.source = source;
+    if (env.cfg.adapt) env.fb.set_mode(FbRandom);
+    for (int round = 0; round < 6; round++) begin
+      tables.randomize_entries(1 << 16);
+      env.set_ctrl(1'b1);
+      env.program_tables(tables.t1, tables.t2);
+      env.write(RegIntEn, 32'hF);
+      if (env.cfg.adapt && round % 2 == 1) env.set_ctrl(1'b1, 1'b1);
+      env.wait_cycles($urandom_range(200, 20));
+      // An access under way when reset is asserted is aborted
+      fork
+        env.read(RegCtrl, env.apb.last_rdata);
+      join_none
+      env.reset_async($urandom_range(12400), $urandom_range(3, 2));
+
+      // Setup phase and a valid sample in the first cycle after reset
+      env.samples.push(1'b1, 16'($urandom()), 16'($urandom()));
+      env.read(RegId, env.apb.last_rdata);
+      env.set_ctrl(1'b1);
+      env.wait_cycles(env.cfg.latency + 20);
+    end
+    env.read_bank();
+    check(env.cov.counts[CovApbFirstCycle] >= 6 && env.cov.counts[CovSampleFirstCycle] >= 6,
+          $sformatf("%0d APB setups and %0d samples in the first cycle after 6 resets",
+                    env.cov.counts[CovApbFirstCycle], env.cov.counts[CovSampleFirstCycle]));
+  endtask
+endclass
