@@ -195,7 +195,7 @@ Adaptation cycle
 ================
 
 A block holds exactly 2^L counted pairs, where L is BLOCK.L (12 to 16) at the
-block's first edge. Its last pair is formed at edge n_L. The block is
+block's first edge, the first edge at which one of its pairs can be formed. Its last pair is formed at edge n_L. The block is
 complete at that edge, and no later pair counts toward it.
 
 Each block is tested at edge n_L + 256, the decision edge. A block is
@@ -231,7 +231,8 @@ Restarts
 ========
 
 A restart discards the block in progress, the pass in progress and any update
-that is armed and not yet swapped, clears h, and starts a measuring block.
+that is armed and not yet swapped, clears h, and starts a measuring block. A
+swap that software armed stays armed.
 The following events restart adaptation at the edge given:
 
 ===================================================  ==========================================

@@ -116,8 +116,9 @@ Their reset values are d = 0, L = 12, μ = 1/2, κ = 1/4, η = 1/64, a limit of
 8,192 LSB (45°) and QMIN = 58,982 (0.90). Their use in time is given in
 *Honeydew-SCS adaptive predistorter*, Adaptation cycle, and in the pass
 section of *Honeydew-SCS adaptive predistorter arithmetic*: L is read at a
-block's first edge, QMIN, M, KAPPA, ETA and LIMIT at the decision edge, and
-SWAP_MODE at the end of the pass. A DELAY write that changes D while
+block's first edge, which is edge X + 1 for a block that takes the pairs formed
+after edge X, QMIN, M, KAPPA, ETA and LIMIT at the decision edge, and SWAP_MODE
+at the end of the pass. A DELAY write that changes D while
 adaptation is active is a restart.
 
 Status and interrupt enable
@@ -155,6 +156,9 @@ Bits   Field     Meaning
                  pending, 4 pass, 5 update armed and waiting for the strobe
 =====  ========  ================================================================
 
+STATE is given for information. It follows the adaptation cycle within 8
+edges of each event, and software must not time anything by it.
+
 Counters and results
 --------------------
 
@@ -177,7 +181,8 @@ Register          Bits    Field      Content
 ================  ======  =========  ===========================================
 LAST_QUALITY      15:0    QUALITY    ρ² of the last tested block, UQ0.16
 LAST_PASS         6:0     CLAMPED    bins clamped by the last pass, 0 to 64
-LAST_PASS         9:8     REASON     last refusal: 0 none, 1 energy, 2 quality
+LAST_PASS         9:8     REASON     last tested block: 0 accepted, 1 energy,
+                                     2 quality
 ================  ======  =========  ===========================================
 
 Bank registers
