@@ -1,0 +1,142 @@
+#!/usr/bin/env python3
+# ============================================================================
+# gen_dpd_phases.py : branch phase words of the predistorter tests
+# ============================================================================
+"""Turns the long seeded OFDM waveform into the separator's branch phase words
+for the predistorter's target tests.
+
+The input is ofdm_64qam_long_seed1.hex (128,000 samples at -12 dBFS RMS,
+1.0 full scale = 32,768 LSB). Its RMS r_in is measured over the whole file.
+The envelope is clipped at a limit 7 dB above r_in. The branch amplitudes
+put a1 + a2 0.5 dB above that limit with a2 1 dB below a1, and each is
+rounded to UQ1.15. The envelope is then also held at or above the
+separator's lower limit |a1 - a2|, so it lies in [|a1 - a2|, a1 + a2]:
+
+  r       = min(max(|x|, |a1 - a2|), limit),  theta = arg(x)
+  alpha_k = arccos((r^2 + a_k^2 - a_other^2) / (2 r a_k))
+  theta1  = theta + alpha1,  theta2 = theta - alpha2
+
+Each phase word is rounded to 16-bit turns. A sample on the lower limit has
+alpha1 = 0 and alpha2 = a half turn, so its two words are exactly a half turn
+apart (a1 > a2). The limited input r exp(j theta) is the reference of the
+EVM and adjacent-channel figures, and limited_input() rebuilds it.
+
+Writes beside this script:
+
+  dpd_phases_long_seed1.hex       one sample per line in hex, phase2 in bits
+                                  31:16 and phase1 in bits 15:0
+  dpd_amplitudes_long_seed1.hex   a1 and a2, UQ1.15, one per line
+
+Each file starts with one comment line that $readmemh skips.
+
+Usage: gen_dpd_phases.py [--input FILE] [--output-dir DIR]"""
+
+import argparse
+import os
+
+import numpy as np
+
+FULL_SCALE = 32768.0
+TURN = 65536
+HALF_TURN = TURN // 2
+LIMIT_DB = 7.0
+HEADROOM_DB = 0.5
+BRANCH_RATIO_DB = -1.0
+INPUT = "ofdm_64qam_long_seed1.hex"
+PHASES = "dpd_phases_long_seed1.hex"
+AMPLITUDES = "dpd_amplitudes_long_seed1.hex"
+
+
+def read_beats(path):
+    """Complex samples of an input case in full-scale units."""
+    words = []
+    with open(path, encoding="ascii") as handle:
+        for line in handle:
+            text = line.split("//")[0].strip()
+            if text:
+                words.append(int(text, 16))
+    words = np.array(words, dtype=np.int64)
+    i = ((words & 0xFFFF) ^ 0x8000) - 0x8000
+    q = (((words >> 16) & 0xFFFF) ^ 0x8000) - 0x8000
+    return (i + 1j * q) / FULL_SCALE
+
+
+def amplitudes(signal):
+    """a1 and a2 as UQ1.15 integers, and the envelope limit."""
+    rms = float(np.sqrt(np.mean(np.abs(signal) ** 2)))
+    limit = rms * 10.0 ** (LIMIT_DB / 20.0)
+    total = limit * 10.0 ** (HEADROOM_DB / 20.0)
+    ratio = 10.0 ** (BRANCH_RATIO_DB / 20.0)
+    a1 = int(np.floor(total / (1.0 + ratio) * FULL_SCALE + 0.5))
+    a2 = int(np.floor(total * ratio / (1.0 + ratio) * FULL_SCALE + 0.5))
+    return a1, a2, limit
+
+
+def limited_input(signal):
+    """Limited input, the amplitudes and the lower-limit mask."""
+    a1, a2, limit = amplitudes(signal)
+    lower = abs(a1 - a2) / FULL_SCALE
+    envelope = np.abs(signal)
+    clipped = np.minimum(np.maximum(envelope, lower), limit)
+    theta = np.angle(signal)
+    return clipped * np.exp(1j * theta), a1, a2, envelope <= lower
+
+
+def phase_words(signal):
+    """Branch phase words phase1 and phase2 and the amplitudes."""
+    limited, a1, a2, on_lower = limited_input(signal)
+    amp1 = a1 / FULL_SCALE
+    amp2 = a2 / FULL_SCALE
+    envelope = np.abs(limited)
+    theta = np.angle(limited)
+    cos1 = (envelope ** 2 + amp1 ** 2 - amp2 ** 2) / (2.0 * envelope * amp1)
+    cos2 = (envelope ** 2 + amp2 ** 2 - amp1 ** 2) / (2.0 * envelope * amp2)
+    alpha1 = np.arccos(np.clip(cos1, -1.0, 1.0))
+    alpha2 = np.arccos(np.clip(cos2, -1.0, 1.0))
+    scale = TURN / (2.0 * np.pi)
+    phase1 = np.floor((theta + alpha1) * scale + 0.5).astype(np.int64) % TURN
+    phase2 = np.floor((theta - alpha2) * scale + 0.5).astype(np.int64) % TURN
+
+    # On the lower limit the words are exactly a half turn apart
+    if a1 >= a2:
+        phase1[on_lower] = np.floor(theta[on_lower] * scale + 0.5).astype(np.int64) % TURN
+        phase2[on_lower] = (phase1[on_lower] + HALF_TURN) % TURN
+    else:
+        phase2[on_lower] = np.floor(theta[on_lower] * scale + 0.5).astype(np.int64) % TURN
+        phase1[on_lower] = (phase2[on_lower] + HALF_TURN) % TURN
+    return phase1, phase2, a1, a2, on_lower
+
+
+def main():
+    here = os.path.dirname(os.path.abspath(__file__))
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--input", default=os.path.join(here, INPUT))
+    parser.add_argument("--output-dir", default=here)
+    args = parser.parse_args()
+
+    signal = read_beats(args.input)
+    if signal.size == 0:
+        parser.error(f"{args.input} holds no samples")
+    phase1, phase2, a1, a2, on_lower = phase_words(signal)
+    name = os.path.basename(args.input)
+
+    with open(os.path.join(args.output_dir, PHASES), "w", encoding="ascii") as handle:
+        handle.write(f"// Generated by gen_dpd_phases.py from {name}, a1 0x{a1:04x} "
+                     f"a2 0x{a2:04x}, do not edit\n")
+        for word1, word2 in zip(phase1, phase2):
+            handle.write(f"{(int(word2) << 16) | int(word1):08x}\n")
+    with open(os.path.join(args.output_dir, AMPLITUDES), "w", encoding="ascii") as handle:
+        handle.write(f"// Generated by gen_dpd_phases.py from {name}, a1 then a2, "
+                     f"do not edit\n")
+        handle.write(f"{a1:04x}\n{a2:04x}\n")
+
+    _, _, limit = amplitudes(signal)
+    rms = np.sqrt(np.mean(np.abs(signal) ** 2))
+    print(f"{PHASES}: {signal.size} samples, input RMS {20 * np.log10(rms):.2f} dBFS, "
+          f"limit {limit * FULL_SCALE:.0f} LSB, a1 {a1} a2 {a2} (UQ1.15), "
+          f"{int(np.sum(np.abs(signal) > limit))} clipped, {int(np.sum(on_lower))} "
+          f"on the lower limit")
+
+
+if __name__ == "__main__":
+    main()
