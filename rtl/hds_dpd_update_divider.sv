@@ -184,7 +184,9 @@ module hds_dpd_update_divider
     end
   end
 
-  assign divider_pass_busy = busy_q;
+  // Busy also in the cycle that takes an operation, so that a second divide
+  // cannot issue into the operand register behind it
+  assign divider_pass_busy = busy_q || take;
   assign divider_pass_result = '{
           valid: last && !pass_divider_flush,
           dst: dst_q,

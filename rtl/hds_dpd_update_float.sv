@@ -48,8 +48,10 @@ module hds_dpd_update_float
   // Convert, three stages
   // ==========================================================================
   // Stage 1: magnitude. Each segment adds the carry of a negation, which is set
-  // when every lower bit is zero, so no carry runs from one segment to the next.
+  // when every lower segment is zero, so no carry runs from one segment to the
+  // next.
   localparam int unsigned Segments = (IntWidth + SegWidth - 1) / SegWidth;
+  localparam int unsigned PaddedWidth = Segments * SegWidth;
   localparam int unsigned TopWidth = 6;  // bit index within the integer
   localparam int unsigned WideWidth = 2 ** TopWidth;
 
@@ -59,26 +61,35 @@ module hds_dpd_update_float
   logic [     IntWidth-1:0] convert_mag_q;
   logic [     IntWidth-1:0] convert_mag;
   logic                     convert_sign;
+  logic [  PaddedWidth-1:0] convert_padded;
+  logic [     Segments-1:0] convert_segment_zero;
+  logic [     Segments-1:0] convert_zero_below;
+  // The padding above the integer is dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [  PaddedWidth-1:0] convert_negated;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign convert_sign = issue.int_a[IntWidth-1];
+  assign convert_sign   = issue.int_a[IntWidth-1];
+  assign convert_padded = PaddedWidth'(unsigned'(issue.int_a));
 
   always_comb begin
-    logic carry;
-    logic zero_below;
-    carry = 1'b1;
-    zero_below = 1'b1;
-    convert_mag = unsigned'(issue.int_a);
-    for (int unsigned bit_index = 0; bit_index < IntWidth; bit_index++) begin
-      if (bit_index % SegWidth == 0) begin
-        carry = zero_below;
-      end
-      if (convert_sign) begin
-        convert_mag[bit_index] = !issue.int_a[bit_index] ^ carry;
-      end
-      carry = carry & !issue.int_a[bit_index];
-      zero_below = zero_below & !issue.int_a[bit_index];
+    logic below;
+    below = 1'b1;
+    for (int unsigned segment = 0; segment < Segments; segment++) begin
+      convert_segment_zero[segment] = convert_padded[segment*SegWidth+:SegWidth] == '0;
+      convert_zero_below[segment]   = below;
+      below                         = below && convert_segment_zero[segment];
     end
   end
+
+  always_comb begin
+    for (int unsigned segment = 0; segment < Segments; segment++) begin
+      convert_negated[segment*SegWidth+:SegWidth] = ~convert_padded[segment*SegWidth+:SegWidth] +
+          SegWidth'(convert_zero_below[segment]);
+    end
+  end
+
+  assign convert_mag = convert_sign ? convert_negated[IntWidth-1:0] : unsigned'(issue.int_a);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -298,7 +309,7 @@ module hds_dpd_update_float
   // ==========================================================================
   // Add, four stages
   // ==========================================================================
-  // Stage 1: exponent difference, operand order
+  // Stage 1: exponent difference, operand order, alignment
   hds_dpd_float_t                  add_b;
   logic signed    [ShiftWidth-1:0] add_diff_ab;
   logic signed    [ShiftWidth-1:0] add_diff_ba;
@@ -321,8 +332,7 @@ module hds_dpd_update_float
   hds_dpd_float_t                     add_bypass_value_q;
   hds_dpd_float_t                     add_big_q;
   logic                               add_small_sign_q;
-  logic           [    MantWidth-1:0] add_small_mant_q;
-  logic           [              4:0] add_shift_q;
+  logic           [    MantWidth-1:0] add_aligned_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -334,9 +344,13 @@ module hds_dpd_update_float
 
   logic                         add_a_big;
   logic signed [ShiftWidth-1:0] add_distance;
+  logic        [ MantWidth-1:0] add_small_mant;
+  logic        [ MantWidth-1:0] add_aligned;
 
   assign add_a_big = !add_diff_ab[ShiftWidth-1];
   assign add_distance = add_a_big ? add_diff_ab : add_diff_ba;
+  assign add_small_mant = add_a_big ? add_b.mant : issue.float_a.mant;
+  assign add_aligned = (add_distance >= AlignMax) ? '0 : add_small_mant >> add_distance[4:0];
 
   always_ff @(posedge clk) begin
     if (take_add) begin
@@ -345,21 +359,18 @@ module hds_dpd_update_float
       add_bypass_value_q <= float_zero(issue.float_a.mant) ? add_b : issue.float_a;
       add_big_q          <= add_a_big ? issue.float_a : add_b;
       add_small_sign_q   <= add_a_big ? add_b.sign : issue.float_a.sign;
-      add_small_mant_q   <= add_a_big ? add_b.mant : issue.float_a.mant;
-      add_shift_q        <= (add_distance >= AlignMax) ? 5'd31 : add_distance[4:0];
+      add_aligned_q      <= add_aligned;
     end
   end
 
-  // Stage 2: align, add or subtract
-  logic [ MantWidth-1:0] add_aligned;
+  // Stage 2: add or subtract
   logic [SumWidth18-1:0] add_same;
   logic [SumWidth18-1:0] add_minus;
   logic [SumWidth18-1:0] add_reverse;
 
-  assign add_aligned = (add_shift_q >= 5'(MantWidth)) ? '0 : add_small_mant_q >> add_shift_q;
-  assign add_same = SumWidth18'(add_big_q.mant) + SumWidth18'(add_aligned);
-  assign add_minus = SumWidth18'(add_big_q.mant) - SumWidth18'(add_aligned);
-  assign add_reverse = SumWidth18'(add_aligned) - SumWidth18'(add_big_q.mant);
+  assign add_same = SumWidth18'(add_big_q.mant) + SumWidth18'(add_aligned_q);
+  assign add_minus = SumWidth18'(add_big_q.mant) - SumWidth18'(add_aligned_q);
+  assign add_reverse = SumWidth18'(add_aligned_q) - SumWidth18'(add_big_q.mant);
 
   logic                               add2_valid_q;
   logic           [RegIndexWidth-1:0] add2_dst_q;

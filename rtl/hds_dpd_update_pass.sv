@@ -485,6 +485,36 @@ module hds_dpd_update_pass
   end
 
   // --------------------------------------------------------------------------
+  // Operand register
+  // --------------------------------------------------------------------------
+  // The decoded operation and its operands are registered before any unit
+  // sees them, so that the decode and the register file select stay out of
+  // every first stage. The pending bits are set at issue and cleared by the
+  // result, so the extra cycle needs no other dependency rule.
+  logic           operand_valid_q;
+  hds_dpd_issue_t operand_q;
+  hds_dpd_issue_t operand;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      operand_valid_q <= 1'b0;
+    end else begin
+      operand_valid_q <= issue.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue.valid) begin
+      operand_q <= issue;
+    end
+  end
+
+  always_comb begin
+    operand       = operand_q;
+    operand.valid = operand_valid_q;
+  end
+
+  // --------------------------------------------------------------------------
   // Scoreboard
   // --------------------------------------------------------------------------
   logic [RegCount-1:0] pending_next;
@@ -518,7 +548,7 @@ module hds_dpd_update_pass
       .clk                 (clk),
       .rst_n               (rst_n),
       .pass_float_flush    (update_pass_flush),
-      .pass_float_issue    (issue),
+      .pass_float_issue    (operand),
       .pass_float_limit    (update_pass_limit),
       .pass_float_neg_limit(update_pass_neg_limit),
       .float_pass_convert  (result_convert),
@@ -534,7 +564,7 @@ module hds_dpd_update_pass
       .clk                (clk),
       .rst_n              (rst_n),
       .pass_divider_flush (update_pass_flush),
-      .pass_divider_issue (issue),
+      .pass_divider_issue (operand),
       .divider_pass_result(result_divider),
       .divider_pass_busy  (divider_busy)
   );

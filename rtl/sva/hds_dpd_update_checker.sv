@@ -4,21 +4,31 @@
 
 module hds_dpd_update_checker
   import hds_dpd_pkg::*;
+  import hds_dpd_update_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
+    input logic                                        clk,
+    input logic                                        rst_n,
     // The block sums, the gain, the entries and the bin index are checked
     // where they are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input hds_dpd_regs_ctrl_t      regs_adapt_ctrl,
-    input hds_dpd_capture_status_t capture_update_status,
-    input hds_dpd_capture_ctrl_t   update_capture_ctrl,
-    input hds_dpd_bin_read_t       update_accum_read,
-    input hds_dpd_update_regs_t    update_regs_req,
+    input hds_dpd_regs_ctrl_t                          regs_adapt_ctrl,
+    input hds_dpd_capture_status_t                     capture_update_status,
+    input hds_dpd_capture_ctrl_t                       update_capture_ctrl,
+    input hds_dpd_bin_read_t                           update_accum_read,
+    input hds_dpd_update_regs_t                        update_regs_req,
     /* verilator lint_on UNUSEDSIGNAL */
-    input hds_dpd_state_e          state_q,
-    input logic                    measuring_q,
-    input logic                    align_q
+    input hds_dpd_state_e                              state_q,
+    input logic                                        measuring_q,
+    input logic                                        align_q,
+    input logic                                        pass_operand_valid,
+    input logic                    [RegIndexWidth-1:0] pass_operand_dst,
+    input logic                    [     RegCount-1:0] pass_pending,
+    // Only the valid bit and the destination of a result are checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hds_dpd_result_t                             pass_results         [ResultPorts],
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                        divider_take,
+    input logic                                        divider_running
 );
 
   localparam int unsigned AgeWidth = 16;
@@ -279,6 +289,67 @@ module hds_dpd_update_checker
     $error("hds_dpd_update: bin read outside the pass");
   end
 
+  // --------------------------------------------------------------------------
+  // Issue and results
+  // --------------------------------------------------------------------------
+  // An operation waits in the operand register for one cycle, so its
+  // destination must already be pending there, and every result must find its
+  // destination pending.
+  property p_operand_pending;
+    @(posedge clk) disable iff (!rst_n) pass_operand_valid |-> pass_pending[pass_operand_dst];
+  endproperty
+  a_operand_pending :
+  assert property (p_operand_pending)
+  else begin
+    hds_sva_pkg::failed();
+    $error("hds_dpd_update: operation issued without a pending destination");
+  end
+
+  for (genvar port = 0; port < ResultPorts; port++) begin : g_result
+    property p_result_pending;
+      @(posedge clk) disable iff (!rst_n)
+          pass_results[port].valid |-> pass_pending[pass_results[port].dst];
+    endproperty
+    a_result_pending :
+    assert property (p_result_pending)
+    else begin
+      hds_sva_pkg::failed();
+      $error("hds_dpd_update: result %0d for a register not pending", port);
+    end
+
+    for (genvar other = port + 1; other < ResultPorts; other++) begin : g_other
+      property p_result_single;
+        @(posedge clk) disable iff (!rst_n)
+            pass_results[port].valid && pass_results[other].valid |->
+            pass_results[port].dst != pass_results[other].dst;
+      endproperty
+      a_result_single :
+      assert property (p_result_single)
+      else begin
+        hds_sva_pkg::failed();
+        $error("hds_dpd_update: results %0d and %0d write one register", port, other);
+      end
+    end
+  end
+
+  property p_divider_free;
+    @(posedge clk) disable iff (!rst_n) divider_take |-> !divider_running;
+  endproperty
+  a_divider_free :
+  assert property (p_divider_free)
+  else begin
+    hds_sva_pkg::failed();
+    $error("hds_dpd_update: divider took an operation while running");
+  end
+
 endmodule
 
-bind hds_dpd_update hds_dpd_update_checker u_checker (.*);
+bind hds_dpd_update hds_dpd_update_checker u_checker (
+    .*,
+    .pass_operand_valid(u_pass.operand_valid_q),
+    .pass_operand_dst  (u_pass.operand_q.dst),
+    .pass_pending      (u_pass.pending_q),
+    .pass_results      (u_pass.results),
+    .divider_take      (u_pass.u_divider.take),
+    .divider_running   (u_pass.u_divider.busy_q)
+);
