@@ -43,6 +43,44 @@ module hds_ram_2p #(
 
     assign read_data = read_q;
 
+  end else if (Depth == 64) begin : g_macros_64
+
+    // --------------------------------------------------------------------------
+    // IHP SG13G2 macros, 64 words of 32 bits side by side
+    // --------------------------------------------------------------------------
+    localparam int unsigned MacroWidth = 32;
+    localparam int unsigned Macros = (Width + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned PaddedWidth = Macros * MacroWidth;
+
+    logic [PaddedWidth-1:0] write_padded;
+    logic [PaddedWidth-1:0] read_padded;
+
+    assign write_padded = PaddedWidth'(write_data);
+    assign read_data    = read_padded[Width-1:0];
+
+    // Port A writes and port B reads, with the _DLY pins tied high. This
+    // macro has no bit mask and no BIST ports.
+    for (genvar macro = 0; macro < Macros; macro++) begin : g_macro
+      RM_IHPSG13_2P_64x32_c2 u_macro (
+          .A_CLK (clk),
+          .A_MEN (write_enable),
+          .A_WEN (write_enable),
+          .A_REN (1'b0),
+          .A_ADDR(write_address),
+          .A_DIN (write_padded[macro*MacroWidth+:MacroWidth]),
+          .A_DLY (1'b1),
+          .A_DOUT(),
+          .B_CLK (clk),
+          .B_MEN (read_enable),
+          .B_WEN (1'b0),
+          .B_REN (read_enable),
+          .B_ADDR(read_address),
+          .B_DIN ({MacroWidth{1'b0}}),
+          .B_DLY (1'b1),
+          .B_DOUT(read_padded[macro*MacroWidth+:MacroWidth])
+      );
+    end
+
   end else begin : g_macros
 
     // --------------------------------------------------------------------------

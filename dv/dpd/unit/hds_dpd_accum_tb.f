@@ -1,0 +1,1 @@
+dv/dpd/unit/hds_dpd_accum_tb.sv
