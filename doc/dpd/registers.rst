@@ -288,7 +288,9 @@ samples that entered up to edge s + 1, which read their table entries before
 edge s + 4. The shadow is therefore closed from edge s to edge s + 4. At edge
 s + 4 the shadow is reloaded with a copy of the new active set, every field
 included, and it opens. A restart or a stop at edge r closes the shadow in the
-same way, with r in place of s, and reloads it at r + 4 without a swap.
+same way, with r in place of s, and reloads it at r + 4 without a swap. The
+reload follows the last event that closed the shadow, so a swap that restarts
+adaptation, whose restart edge is s + 1, reloads at s + 5.
 
 While the shadow is closed:
 
@@ -321,11 +323,15 @@ Strobe while the pass writes the shadow             MISSED, stays armed
 Strobe in strobe mode while no update waits         the swap publishes the shadow and, if adaptation
                                                     is active, restarts it
 End-of-pass swap and a strobe at one edge           one swap, the pass's, armed cleared
-Shadow table write while adaptation is active       ``pslverr``, no effect
+Shadow table write while adaptation is active       ``pslverr``, no effect; held first while the
+                                                    shadow is closed
+Pass's swap or arm at the edge of a restart, a      dropped with the pass
+stop or a discard
 Shadow write of a1, a2, o1 or o2 while the pass     the write lands; the pass's swap publishes it and
 runs                                                then restarts adaptation
 Shadow write whose access phase ends after edge s   held, lands on the reloaded copy
-APB write held until the reload                     lands at edge s + 5
+APB write held until the reload                     lands at edge s + 5, or s + 6 after a swap that
+                                                    restarts adaptation
 DISARM while the pass's update waits                the update is dropped, the shadow reloads, the
                                                     next block starts after that edge
 DELAY write that changes D in mid-block             restart at that edge
