@@ -49,6 +49,25 @@ SYN_CFR_UNITS_default := $(call cfr_stage_units,0) \
                          u_regs=hds_cfr_regs
 
 # ----------------------------------------------------------------------------
+# Adaptive predistorter
+# ----------------------------------------------------------------------------
+# The default build holds the alignment line (256 records of 66 bits, three
+# 256-word macros) and the bin sums (64 words of 237 bits, eight 64-word
+# macros). The phase build has neither.
+SYN_DPD_TOP    := hds_dpd_top
+SYN_DPD_SDC    := syn/hds_dpd.sdc
+
+SYN_DPD_MACROS_default := 11
+SYN_DPD_MACROS_phase   := 0
+
+SYN_DPD_UNITS_phase   := u_apply=hds_dpd_apply \
+                         u_regs=hds_dpd_regs
+SYN_DPD_UNITS_default := $(SYN_DPD_UNITS_phase) \
+                         g_adapt/u_capture=hds_dpd_capture \
+                         g_adapt/u_accum=hds_dpd_accum \
+                         g_adapt/u_update=hds_dpd_update
+
+# ----------------------------------------------------------------------------
 # Process kit
 # ----------------------------------------------------------------------------
 # The standard cells come first because the first library sets the units.
@@ -57,6 +76,10 @@ SYN_CELL_LIB   := $(SYN_KIT)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.l
 SYN_MACRO_LIBS := $(SYN_KIT)/sg13g2_sram/lib/RM_IHPSG13_2P_256x32_c2_bm_bist_slow_1p08V_125C.lib
 SYN_LIBS_default := $(SYN_CELL_LIB) $(SYN_MACRO_LIBS)
 SYN_LIBS_phase   := $(SYN_CELL_LIB)
+SYN_DPD_MACRO_LIBS := $(SYN_MACRO_LIBS) \
+                      $(SYN_KIT)/sg13g2_sram/lib/RM_IHPSG13_2P_64x32_c2_slow_1p08V_125C.lib
+SYN_DPD_LIBS_default := $(SYN_CELL_LIB) $(SYN_DPD_MACRO_LIBS)
+SYN_DPD_LIBS_phase   := $(SYN_CELL_LIB)
 SYN_CFR_LIBS_default := $(SYN_CELL_LIB)
 SYN_CFR_LIBS_single  := $(SYN_CELL_LIB)
 SYN_LEFS       := $(SYN_KIT)/sg13g2_stdcell/lef/sg13g2_tech.lef

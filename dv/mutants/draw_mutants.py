@@ -93,7 +93,20 @@ ENGINE_UNIT_FILES = {
     "hds_cfr_top": ["hds_cfr_top.sv"],
 }
 
-DESIGN_UNITS = {"separator": UNIT_FILES, "engine": ENGINE_UNIT_FILES}
+# Module files of each unit of the adaptive predistorter, a third design with
+# its own pool. Its packages hold only types and constants.
+PREDISTORTER_UNIT_FILES = {
+    "hds_dpd_top": ["hds_dpd_top.sv"],
+    "hds_dpd_apply": ["hds_dpd_apply.sv"],
+    "hds_dpd_capture": ["hds_dpd_capture*.sv"],
+    "hds_dpd_accum": ["hds_dpd_accum.sv"],
+    "hds_dpd_update": ["hds_dpd_update.sv", "hds_dpd_update_pass.sv", "hds_dpd_update_float.sv",
+                       "hds_dpd_update_divider.sv"],
+    "hds_dpd_regs": ["hds_dpd_regs*.sv"],
+}
+
+DESIGN_UNITS = {"separator": UNIT_FILES, "engine": ENGINE_UNIT_FILES,
+                "predistorter": PREDISTORTER_UNIT_FILES}
 
 TESTS.update({
     ("hds_cfr_detect", "control"): "cfr default random 1",
@@ -110,6 +123,23 @@ TESTS.update({
     ("hds_cfr_regs", "data"): "cfr default registers 1",
     ("hds_cfr_top", "control"): "cfr default random 1",
     ("hds_cfr_top", "data"): "cfr default random 1",
+})
+
+TESTS.update({
+    ("hds_dpd_top", "control"): "dpd default reset_traffic 1",
+    ("hds_dpd_top", "data"): "dpd default random 1",
+    ("hds_dpd_apply", "control"): "dpd default bypass 1",
+    ("hds_dpd_apply", "data"): "dpd default interpolation 1",
+    ("hds_dpd_capture", "control"): "dpd default random 1",
+    ("hds_dpd_capture", "data"): "dpd default offsets 1",
+    ("hds_dpd_capture_line.sv", "control"): "dpd default delay_ends 1",
+    ("hds_dpd_capture_line.sv", "data"): "dpd default delay_ends 1",
+    ("hds_dpd_accum", "control"): "dpdaccum default random 1",
+    ("hds_dpd_accum", "data"): "dpdaccum default random 1",
+    ("hds_dpd_update", "control"): "dpdupdate default restart 1",
+    ("hds_dpd_update", "data"): "dpdupdate default random 1",
+    ("hds_dpd_regs", "control"): "dpd default registers 1",
+    ("hds_dpd_regs", "data"): "dpd default registers 1",
 })
 
 BASE_QUOTA = 2  # lines of each class per unit
@@ -148,8 +178,19 @@ ENGINE_CONTROL_WORDS = CONTROL_WORDS | {
 ENGINE_DATA_NAMES = {"detect_cancel_peak", "detect_cpg_peak", "peak_corr_q", "hold_data_q",
                      "last_x_s", "line_write_data", "write_data", "pulse_value", "stage_value"}
 
+# The predistorter adds the words of its blocks, pairing, touched mask,
+# forwarding, pass sequencing and bank. Its sums and entries are data.
+PREDISTORTER_CONTROL_WORDS = ENGINE_CONTROL_WORDS | {
+    "open", "opened", "full", "collect", "touched", "fresh", "near", "far", "forward",
+    "decide", "decided", "measuring", "measure", "state", "finish", "finished",
+    "published", "discarded", "active", "stop", "flush", "issue", "pending", "clamped",
+    "refused", "reason", "wait", "close", "reload", "held", "edge",
+}
+PREDISTORTER_DATA_NAMES = {"contribution_in", "contribution_s1", "word_s2", "word_s3"}
+
 DESIGN_WORDS = {"separator": (CONTROL_WORDS, DATA_NAMES),
-                "engine": (ENGINE_CONTROL_WORDS, ENGINE_DATA_NAMES)}
+                "engine": (ENGINE_CONTROL_WORDS, ENGINE_DATA_NAMES),
+                "predistorter": (PREDISTORTER_CONTROL_WORDS, PREDISTORTER_DATA_NAMES)}
 
 IDENTIFIER = re.compile(r"[A-Za-z_][A-Za-z0-9_]*")
 ENUM_DECLARATION = re.compile(r"^\s*\w+_e\s+(\w+)\s*;")

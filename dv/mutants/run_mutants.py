@@ -50,11 +50,15 @@ DESIGNS = {
     "engine": {"top": "hds_cfr_top", "rtl": "CFR_RTL_F", "sva": "CFR_SVA_F",
                "params": "CFR_PARAMS_{build}", "lists": ("CFR_RTL_F", "CFR_SVA_F"),
                "builds": ("cfr", "vcfr")},
+    "predistorter": {"top": "hds_dpd_top", "rtl": "DPD_RTL_F", "sva": "DPD_SVA_F",
+                     "params": "DPD_PARAMS_{build}", "lists": ("DPD_RTL_F", "DPD_SVA_F"),
+                     "builds": ("dpd", "vdpd", "dpdaccum", "dpdupdate")},
 }
-BENCH_DESIGN = {"cfr": "engine", "vcfr": "engine"}
+BENCH_DESIGN = {"cfr": "engine", "vcfr": "engine", "dpd": "predistorter",
+                "vdpd": "predistorter", "dpdaccum": "predistorter", "dpdupdate": "predistorter"}
 
 # Benches built by Verilator before their run, with their make target
-PREBUILT = {"vtop": "verilate", "vcfr": "verilate-cfr"}
+PREBUILT = {"vtop": "verilate", "vcfr": "verilate-cfr", "vdpd": "verilate-dpd"}
 
 
 # ----------------------------------------------------------------------------
@@ -121,7 +125,8 @@ def read_tests(path):
 def make_settings(root):
     """File lists and parameters of each build, as the Makefile sets them."""
     rule = ("mutant-settings: ; @echo $(foreach v,$(sort $(filter RTL_F_% SVA_F_% PARAMS_% "
-            "CFR_RTL_F CFR_SVA_F CFR_PARAMS_%,$(.VARIABLES))),$(v)=$(subst $() ,:,$($(v))))")
+            "CFR_RTL_F CFR_SVA_F CFR_PARAMS_% DPD_RTL_F DPD_SVA_F DPD_PARAMS_%,$(.VARIABLES))),"
+            "$(v)=$(subst $() ,:,$($(v))))")
     result = subprocess.run(["make", "-s", "--no-print-directory", f"--eval={rule}",
                              "mutant-settings"], cwd=root, capture_output=True, text=True,
                             check=False)
