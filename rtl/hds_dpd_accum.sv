@@ -136,38 +136,27 @@ module hds_dpd_accum
   end
 
   // --------------------------------------------------------------------------
-  // Stage 1: RAM read and forwarding match
+  // Stage 1: RAM read
   // --------------------------------------------------------------------------
-  // near: the update one ahead, whose result is in word_s2 during the add.
-  // far: the update two ahead, written at the edge that samples this RAM
-  // read, for which the RAM returns an undefined word.
   logic   update_s1;
   logic   read_s1;
   logic   fresh_s1;
-  logic   near_s1;
-  logic   far_s1;
   bin_t   bin_s1;
   value_t contribution_s1;
-  logic   update_s2;
-  logic   read_s2;
-  bin_t   bin_s2;
-  word_t  word_s2;
-  word_t  word_s3;
   word_t  ram_word_s1;
+  logic   update_s3;
+  bin_t   bin_s3;
+  word_t  word_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       update_s1 <= 1'b0;
       read_s1   <= 1'b0;
       fresh_s1  <= 1'b0;
-      near_s1   <= 1'b0;
-      far_s1    <= 1'b0;
     end else begin
       update_s1 <= update_in;
       read_s1   <= read_in;
       fresh_s1  <= fresh_in;
-      near_s1   <= update_s1 && (bin_s1 == bin_in);
-      far_s1    <= update_s2 && (bin_s2 == bin_in);
     end
   end
 
@@ -183,13 +172,68 @@ module hds_dpd_accum
       .Width($bits(word_t))
   ) u_ram (
       .clk          (clk),
-      .write_enable (update_s2),
-      .write_address(bin_s2),
-      .write_data   (word_s2),
+      .write_enable (update_s3),
+      .write_address(bin_s3),
+      .write_data   (word_s3),
       .read_enable  (update_in || read_in),
       .read_address (bin_in),
       .read_data    (ram_word_s1)
   );
+
+  // --------------------------------------------------------------------------
+  // Stage 2: RAM word registered, forwarding match
+  // --------------------------------------------------------------------------
+  // The macro's read port is slow, so its word is registered before any logic.
+  // Three updates ahead are then in flight when the add starts, and the
+  // newest of them that hits the same bin is taken in place of the RAM word.
+  // near: one ahead, its result in word_s3, not yet written.
+  // middle: two ahead, in word_s4, written after this read.
+  // far: three ahead, in word_s5, written at the edge of this read, for which
+  // the RAM returns an undefined word.
+  logic   update_s2;
+  logic   read_s2;
+  logic   fresh_s2;
+  logic   near_s2;
+  logic   middle_s2;
+  logic   far_s2;
+  bin_t   bin_s2;
+  value_t contribution_s2;
+  word_t  ram_word_s2;
+  logic   update_s4;
+  bin_t   bin_s4;
+  word_t  word_s4;
+  word_t  word_s5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_s2 <= 1'b0;
+      read_s2   <= 1'b0;
+      fresh_s2  <= 1'b0;
+      near_s2   <= 1'b0;
+      middle_s2 <= 1'b0;
+      far_s2    <= 1'b0;
+    end else begin
+      update_s2 <= update_s1;
+      read_s2   <= read_s1;
+      fresh_s2  <= fresh_s1;
+      near_s2   <= update_s2 && (bin_s2 == bin_s1);
+      middle_s2 <= update_s3 && (bin_s3 == bin_s1);
+      far_s2    <= update_s4 && (bin_s4 == bin_s1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (update_s1 || read_s1) begin
+      bin_s2          <= bin_s1;
+      contribution_s2 <= contribution_s1;
+    end
+  end
+
+  // Loaded at every edge, so that no enable mux sits behind the read port.
+  // The macro holds its output while the port is idle.
+  always_ff @(posedge clk) begin
+    ram_word_s2 <= ram_word_s1;
+  end
 
   // --------------------------------------------------------------------------
   // Adder rows
@@ -201,25 +245,26 @@ module hds_dpd_accum
   word_t  row_base  [AdderRows];
   value_t row_addend[AdderRows];
   word_t  row_sum   [AdderRows];
-  word_t  resolved_s3;
-  value_t resolved_s4;
+  word_t  resolved_s4;
 
   always_comb begin
-    if (fresh_s1) begin
+    if (fresh_s2) begin
       row_base[0] = '0;
-    end else if (near_s1) begin
-      row_base[0] = word_s2;
-    end else if (far_s1) begin
+    end else if (near_s2) begin
       row_base[0] = word_s3;
+    end else if (middle_s2) begin
+      row_base[0] = word_s4;
+    end else if (far_s2) begin
+      row_base[0] = word_s5;
     end else begin
-      row_base[0] = ram_word_s1;
+      row_base[0] = ram_word_s2;
     end
   end
 
-  assign row_addend[0] = contribution_s1;
-  assign row_base[1]   = word_s2;
+  assign row_addend[0] = contribution_s2;
+  assign row_base[1]   = word_s3;
   assign row_addend[1] = '0;
-  assign row_base[2]   = resolved_s3;
+  assign row_base[2]   = resolved_s4;
   assign row_addend[2] = '0;
 
   for (genvar row = 0; row < AdderRows; row++) begin : g_row
@@ -258,72 +303,81 @@ module hds_dpd_accum
   end
 
   // --------------------------------------------------------------------------
-  // Stage 2: updated word, written at the next edge
+  // Stage 3: updated word, written at the next edge
   // --------------------------------------------------------------------------
+  logic read_s3;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      update_s2 <= 1'b0;
-      read_s2   <= 1'b0;
+      update_s3 <= 1'b0;
+      read_s3   <= 1'b0;
     end else begin
-      update_s2 <= update_s1;
-      read_s2   <= read_s1;
+      update_s3 <= update_s2;
+      read_s3   <= read_s2;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (update_s1 || read_s1) begin
-      bin_s2  <= bin_s1;
-      word_s2 <= row_sum[0];
+    if (update_s2 || read_s2) begin
+      bin_s3  <= bin_s2;
+      word_s3 <= row_sum[0];
     end
   end
 
-  // Stage 3: the word written at the last edge
+  // Stages 4 and 5: the words written at the last edge and the one before
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_s4 <= 1'b0;
+    end else begin
+      update_s4 <= update_s3;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (update_s2) begin
-      word_s3 <= word_s2;
+    if (update_s3) begin
+      bin_s4  <= bin_s3;
+      word_s4 <= word_s3;
+    end
+    if (update_s4) begin
+      word_s5 <= word_s4;
     end
   end
 
   // --------------------------------------------------------------------------
   // Read carries and result
   // --------------------------------------------------------------------------
-  logic read_s3;
   logic read_s4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_s3 <= 1'b0;
       read_s4 <= 1'b0;
     end else begin
-      read_s3 <= read_s2;
       read_s4 <= read_s3;
     end
   end
 
-  // Every carry is zero after row 2, so the last register keeps the value
-  // alone
   always_ff @(posedge clk) begin
-    if (read_s2) begin
-      resolved_s3 <= row_sum[1];
-    end
     if (read_s3) begin
-      resolved_s4 <= row_sum[2].value;
+      resolved_s4 <= row_sum[1];
     end
   end
 
+  // Every carry is zero after row 2, so the result takes the value alone.
   // Each field is sign or zero extended to the port width. The concatenation
   // is wider than the port, so the cast always truncates.
-  logic [ ProjSumWidth-1:0] rc_s4;
-  logic [ ProjSumWidth-1:0] rd_s4;
-  logic [PowerSumWidth-1:0] scc_s4;
-  logic [PowerSumWidth-1:0] sdd_s4;
-  logic [CountSumWidth-1:0] count_s4;
+  value_t                     resolved;
+  logic   [ ProjSumWidth-1:0] rc_s4;
+  logic   [ ProjSumWidth-1:0] rd_s4;
+  logic   [PowerSumWidth-1:0] scc_s4;
+  logic   [PowerSumWidth-1:0] sdd_s4;
+  logic   [CountSumWidth-1:0] count_s4;
 
-  assign rc_s4    = resolved_s4[value_offset(FieldRc)+:ProjSumWidth];
-  assign rd_s4    = resolved_s4[value_offset(FieldRd)+:ProjSumWidth];
-  assign scc_s4   = resolved_s4[value_offset(FieldScc)+:PowerSumWidth];
-  assign sdd_s4   = resolved_s4[value_offset(FieldSdd)+:PowerSumWidth];
-  assign count_s4 = resolved_s4[value_offset(FieldCount)+:CountSumWidth];
+  assign resolved = row_sum[2].value;
+  assign rc_s4    = resolved[value_offset(FieldRc)+:ProjSumWidth];
+  assign rd_s4    = resolved[value_offset(FieldRd)+:ProjSumWidth];
+  assign scc_s4   = resolved[value_offset(FieldScc)+:PowerSumWidth];
+  assign sdd_s4   = resolved[value_offset(FieldSdd)+:PowerSumWidth];
+  assign count_s4 = resolved[value_offset(FieldCount)+:CountSumWidth];
 
   always_ff @(posedge clk) begin
     if (read_s4) begin

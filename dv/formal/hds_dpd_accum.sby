@@ -2,36 +2,38 @@
 # hds_dpd_accum.sby : bin sums, forwarding and the touched mask
 # ============================================================================
 
-# The harness reads the unit through its ports and compares every read with
-# plain per-bin sums, so IC3 (abc pdr) finds the invariant that ties the RAM
-# words and the updates in flight to those sums. The datapath is generic in
-# the widths, so narrow sums exercise the same segment adders and carries.
+# The harness compares every read with plain per-bin sums. It also ties the
+# RAM words and the updates in flight to those sums, bin by bin, so that
+# k-induction (smtbmc) closes the proof without a bound. With the read results
+# alone, IC3 (abc pdr) was still open after 18 minutes on the three-update
+# forwarding. The datapath is generic in the widths, so narrow sums exercise
+# the same segment adders and carries.
 #
 # Task bins4: four bins, sums of 3, 3, 2, 2 and 1 bits in segments of 1 bit,
 # so each projection sum has three segments and two pending carries, as the
 # shipped 56-bit sums in segments of 20 bits have.
 # Task bins2: two bins, sums of 4, 4, 2, 2 and 2 bits in segments of 2 bits.
 # Task wide2: two bins, sums of 6, 6, 3, 3 and 2 bits in segments of 2 bits,
-# three segments again. It takes about 35 minutes, so it runs only when named.
+# three segments again.
 
 [tasks]
 bins4: default
 bins2: default
+wide2: default
 cover: default
-wide2
 
 [options]
 bins4: mode prove
+bins4: depth 8
 bins2: mode prove
+bins2: depth 8
 wide2: mode prove
+wide2: depth 8
 cover: mode cover
 cover: depth 16
 
 [engines]
-bins4: abc pdr
-bins2: abc pdr
-wide2: abc pdr
-cover: smtbmc yices
+smtbmc yices
 
 [script]
 # The behavioural RAM model is read, whose read of a word written in the same

@@ -252,7 +252,7 @@ module hds_dpd_accum_tb;
                                clear ? hds_dpd_bin_t'('0) : model.read(read_bin));
         if (!clear && model.count[read_bin] == '0) untouched_reads++;
         if (!clear && model.last_edge[read_bin] >= 0 &&
-            longint'(edge_count) + 1 - model.last_edge[read_bin] <= 3) begin
+            longint'(edge_count) + 1 - model.last_edge[read_bin] <= 4) begin
           inflight_reads++;
         end
       end
@@ -334,7 +334,7 @@ module hds_dpd_accum_tb;
       for (int unsigned n = 0; n < 400; n++) begin
         contribute(chosen[(n%period)%4], ValueMixed);
       end
-      // A A B A B B: hits near, far and RAM in turn
+      // A A B A B B: same-bin distances of one, two and three edges in turn
       repeat (100) begin
         contribute(chosen[0], ValueMixed);
         contribute(chosen[0], ValueMixed);
