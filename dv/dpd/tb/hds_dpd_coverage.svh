@@ -46,7 +46,7 @@ class hds_dpd_coverage;
   int  event_kind;
   int  state;
 
-  covergroup slot_cg;
+  covergroup dpd_slot_cg;
     cp_entry: coverpoint entry {bins entries[] = {[0:63]};}
     cp_fraction: coverpoint fraction_kind {bins boundary = {0}; bins last = {1}; bins inner = {2};}
     cp_enable: coverpoint enable;
@@ -54,20 +54,20 @@ class hds_dpd_coverage;
     x_entry_fraction: cross cp_entry, cp_fraction;
   endgroup
 
-  covergroup pair_cg;
+  covergroup dpd_pair_cg;
     cp_delay: coverpoint delay_kind {bins zero = {0}; bins top = {1}; bins other = {2};}
     cp_block: coverpoint block_log2 {bins sizes[] = {[12:16]};}
     cp_state: coverpoint state {bins measuring = {StMeasure}; bins collecting = {StCollect};}
   endgroup
 
-  covergroup event_cg;
+  covergroup dpd_event_cg;
     cp_event: coverpoint event_kind {bins kinds[] = {[0:CovEventKinds-1]};}
   endgroup
 
   function new();
-    slot_cg  = new();
-    pair_cg  = new();
-    event_cg = new();
+    dpd_slot_cg  = new();
+    dpd_pair_cg  = new();
+    dpd_event_cg = new();
   endfunction
 
   function void slot(bit [15:0] phase1, bit [15:0] phase2, bit enable, bit valid);
@@ -76,20 +76,20 @@ class hds_dpd_coverage;
     this.fraction_kind = delta[9:0] == 10'd0 ? 0 : (delta[9:0] == 10'h3FF ? 1 : 2);
     this.enable        = enable;
     this.valid         = valid;
-    slot_cg.sample();
+    dpd_slot_cg.sample();
   endfunction
 
   function void pair(int delay, int block_log2, int state);
     this.delay_kind = delay == 0 ? 0 : (delay == 255 ? 1 : 2);
     this.block_log2 = block_log2;
     this.state      = state;
-    pair_cg.sample();
+    dpd_pair_cg.sample();
   endfunction
 
   function void event_seen(hds_dpd_cov_event_e kind);
     counts[kind]++;
     event_kind = int'(kind);
-    event_cg.sample();
+    dpd_event_cg.sample();
   endfunction
 
   function string summary();
