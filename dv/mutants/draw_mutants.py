@@ -181,12 +181,13 @@ ENGINE_DATA_NAMES = {"detect_cancel_peak", "detect_cpg_peak", "peak_corr_q", "ho
 # The predistorter adds the words of its blocks, pairing, touched mask,
 # forwarding, pass sequencing and bank. Its sums and entries are data.
 PREDISTORTER_CONTROL_WORDS = ENGINE_CONTROL_WORDS | {
-    "open", "opened", "full", "collect", "touched", "fresh", "near", "far", "forward",
+    "open", "opened", "full", "collect", "touched", "fresh", "near", "middle", "far", "forward",
     "decide", "decided", "measuring", "measure", "state", "finish", "finished",
     "published", "discarded", "active", "stop", "flush", "issue", "pending", "clamped",
     "refused", "reason", "wait", "close", "reload", "held", "edge",
 }
-PREDISTORTER_DATA_NAMES = {"contribution_in", "contribution_s1", "word_s2", "word_s3"}
+PREDISTORTER_DATA_NAMES = {"contribution_in", "contribution_s1", "contribution_s2", "ram_word_s2",
+                           "word_s3", "word_s4", "word_s5"}
 
 DESIGN_WORDS = {"separator": (CONTROL_WORDS, DATA_NAMES),
                 "engine": (ENGINE_CONTROL_WORDS, ENGINE_DATA_NAMES),
