@@ -304,3 +304,34 @@ class hds_dpd_reset_traffic_test extends hds_dpd_base_test;
                     env.cov.counts[CovApbFirstCycle], env.cov.counts[CovSampleFirstCycle]));
   endtask
 endclass
+
+// ----------------------------------------------------------------------------
+// block_lengths: one update at each block length from 2^13 to 2^16 pairs, each
+// after a restart, with the plant at d = 1
+// ----------------------------------------------------------------------------
+class hds_dpd_block_lengths_test extends hds_dpd_adapt_test;
+  function new();
+    super.new("block_lengths");
+  endfunction
+
+  virtual function int unsigned watchdog_cycles();
+    return 400_000;
+  endfunction
+
+  virtual task run();
+    start();
+    env.set_ctrl(1'b1);
+    traffic_with_plant(PlantHarsh, 1);
+    for (int unsigned log2 = 13; log2 <= 16; log2++) begin
+      int unsigned published_before = env.regs.published;
+      env.set_ctrl(1'b1);
+      env.set_block(log2);
+      env.start_adaptation();
+      env.wait_updates(1, (longint'(3) << log2) + 20_000);
+      env.wait_open();
+      check(env.regs.published == published_before + 1, $sformatf("no update with blocks of 2^%0d", log2));
+      env.read_bank();
+    end
+    env.read_status();
+  endtask
+endclass

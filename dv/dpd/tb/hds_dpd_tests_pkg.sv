@@ -84,6 +84,10 @@ package hds_dpd_tests_pkg;
         hds_dpd_restart_test test = new("restart_mid_pass", 1'b1);
         return test;
       end
+      "block_lengths": begin
+        hds_dpd_block_lengths_test test = new();
+        return test;
+      end
       "reset_mid_pass": begin
         hds_dpd_reset_mid_pass_test test = new();
         return test;
