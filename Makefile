@@ -213,7 +213,8 @@ test: model-check-dpd
 # test. Units whose own tests pass take part. MUTANT_JOBS limits the runs
 # in parallel, by default one per core.
 MUTANT_UNITS ?= hds_in hds_polar hds_arg hds_asin hds_combine hds_cal hds_regs \
-                hds_cfr_detect hds_cfr_cancel hds_cfr_stage hds_cfr_regs hds_cfr_top
+                hds_cfr_detect hds_cfr_cancel hds_cfr_stage hds_cfr_regs hds_cfr_top \
+                hds_dpd_top hds_dpd_apply hds_dpd_capture hds_dpd_accum hds_dpd_update hds_dpd_regs
 MUTANT_JOBS  ?=
 
 mutants:
