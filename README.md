@@ -2,16 +2,22 @@
 
 Honeydew-SCS is a signal component separator for an outphasing transmitter,
 written in SystemVerilog for IHP SG13G2 at 80 MHz, with a crest-factor
-reduction engine that runs ahead of it. The separator turns one 16-bit complex
-stream at 80 MS/s into two constant-envelope branch signals, corrects branch
-gain and phase mismatch per sample from a double-buffered coefficient bank, and
-calibrates that mismatch from an observation receiver. The engine lowers the
-peak-to-average ratio of the stream with band-limited cancellation pulses
-before it reaches the separator.
+reduction engine that runs ahead of it and an adaptive predistorter that runs
+after it. The separator turns one 16-bit complex stream at 80 MS/s into two
+constant-envelope branch signals, corrects branch gain and phase mismatch per
+sample from a double-buffered coefficient bank, and calibrates that mismatch
+from an observation receiver. The engine lowers the peak-to-average ratio of
+the stream with band-limited cancellation pulses before it reaches the
+separator. The predistorter corrects each branch phase from tables indexed by
+the outphasing angle, which it learns from the observation receiver, so that
+the two amplifiers' dependence on each other through the combiner is undone.
 
-This is release 1.1 of the repository: the separator 1.0 and the crest-factor
-reduction engine 1.0, both of which pass `make pnr`. Each block's VERSION
-register reads 0x0001_0000 (major 1, minor 0).
+The repository's last release is 1.1: the separator 1.0 and the crest-factor
+reduction engine 1.0, both of which pass `make pnr`, and whose VERSION
+registers read 0x0001_0000 (major 1, minor 0). The predistorter is new since
+that release. It is complete and meets its targets in simulation, and it is
+synthesized and timed, but it has not been laid out. Its VERSION register
+reads 0x0000_0001 (0.1).
 
 ```
             hds_cfr_top (crest-factor reduction engine)
@@ -29,6 +35,17 @@ register reads 0x0001_0000 (major 1, minor 0).
               ▲           ▲           ▲            ▲            ▲     │
               └───────────┴─ coefficient copy named by each slot ┘     ▼
  APB4 ───► hds_regs (gain and branch banks, swaps, status, irq) ◄── hds_cal ◄── fb_axis
+
+            hds_dpd_top (adaptive predistorter)
+ in_valid ─► input    ─► hds_dpd_apply ────────► rotators ─► output    ─► out_phase1/2
+ in_phase1   register    Δ, entry, fraction,                 registers    out_i1/q1/i2/q2
+ in_phase2   slot, tag   interpolation, θ + T                   │          out_valid
+                            ▲ tables of the slot's copy        │ record of each sample
+ APB4 ───► hds_dpd_regs (bank of two copies, swaps,            ▼
+           closure, settings, status, irq) ◄── hds_dpd_update ◄── hds_dpd_accum ◄── hds_dpd_capture ◄── fb_axis
+                                               tests, per-bin      bin sums,          alignment line,
+                                               solve, shadow       forwarding,        reference, error,
+                                               writes              touched mask       bin contributions
 ```
 
 ## Features
@@ -75,6 +92,35 @@ The crest-factor reduction engine (`hds_cfr_top`):
 - APB4 registers with sticky flags, 16-bit peak, skip and overflow counters and
   one level interrupt. The register header is `sw/hds_cfr_regs.h`.
 
+The adaptive predistorter (`hds_dpd_top`):
+
+- Takes the separator's output bundle (`in_valid` and two 16-bit phase words)
+  and drives the DACs with the separator's output formats. One sample per
+  clock, no stall, fixed latency of 31 cycles in the default build and 12 in
+  the phase build, reported in the BUILD register. Gaps leave at their own
+  positions, and the block disabled or with zero tables passes the phase words
+  bit for bit.
+- Per branch, a table of 64 entries over the whole outphasing turn (signed,
+  8 fraction bits of the phase LSB), linear interpolation with a 10-bit
+  fraction and one rounding, in the default build followed by the separator's
+  rotator.
+- Adaptation from the observation receiver: an alignment line of 256 records
+  with pairing at a delay of 0 to 255 cycles, the reference rebuilt from the
+  uncorrected phase words, a1, a2, o1 and o2, the error against the last
+  accepted block's gain inverse, and five sums per bin in a RAM with
+  read-modify-write, forwarding from every update in flight and a touched
+  mask.
+- After each block of 2^L pairs (L = 12 to 16), energy and quality tests
+  (ρ² against QMIN), then a sequential pass over the 64 bins on one shared
+  float unit and divider: a regularized 2x2 solve per bin with λ = κ·E/64 and
+  the ridge ρ = η·(Scc + Sdd)/2, damped steps of 2^-m and a clamp of c and d.
+- A bank of two copies (T1, T2, a1, a2, o1, o2), swapped at the end of a pass or
+  on the next frame strobe, closed while slots still read the old copy, with
+  restarts on every change of the reference or of the delay.
+- APB4 registers with sticky REFUSED, LIMITED, SWAPPED and MISSED flags,
+  16-bit refusal, update and clamp counters and one level interrupt. The
+  register header is `sw/hds_dpd_regs.h`.
+
 ## Builds
 
 The separator's two builds:
@@ -94,17 +140,24 @@ The engine's two builds, which share one file list (`rtl/hds_cfr.f`):
 The regression also runs the engine with three stages and five CPGs, which is
 not shipped.
 
+The predistorter's two builds, which share one file list (`rtl/hds_dpd.f`):
+
+| Build   | CARTESIAN | ADAPT | Latency |
+|---------|-----------|-------|---------|
+| default | 1         | 1     | 31      |
+| phase   | 0         | 0     | 12      |
+
 ## Running
 
 ```
-make lint     # Verilator -Wall and slang on all four builds
+make lint     # Verilator -Wall and slang on all six builds
 make elab     # structural elaboration: no latch, loop, undriven or multiply driven net
-make test     # unit, top-level and chain regression, prints "N passed, N failed"
+make test     # model self-test, unit, top-level and chain regression, prints "N passed, N failed"
 make mutants  # planted one-line faults, each against the test that must catch it
-make formal   # SymbiYosys proofs of the banks, the input stage, the update and the counters
+make formal   # SymbiYosys proofs of the banks, the input stage, the update, the counters and the bin sums
 make coverage # line, branch and cover point coverage under Verilator
-make synth    # synthesis of all four builds at the slow corner, 80 MHz
-make pnr      # layout of both default builds at the slow and fast corners
+make synth    # synthesis of all six builds at the slow corner, 80 MHz
+make pnr      # layout of the separator's and the engine's default builds at the slow and fast corners
 make equiv    # equivalence of the routed netlists of make pnr and the RTL
 make gate     # netlist runs: one top-level test of each block and a start from X
 ```
@@ -125,16 +178,21 @@ The documents in `doc/` are reStructuredText:
 - *Honeydew-SCS crest-factor reduction engine* (`doc/cfr/`, main file
   `interface.rst`) is the engine's specification: ports, both AXI4-Stream
   ports, registers, reset, latency and its arithmetic, bit for bit.
-- *Honeydew-SCS architecture review* lists the review findings of both blocks,
-  their fixes and the tests that cover them.
+- *Honeydew-SCS adaptive predistorter* (`doc/dpd/`, main file
+  `interface.rst`) is the predistorter's specification: ports, pairing, the
+  adaptation cycle, restarts, status and reset, with its arithmetic bit for
+  bit (`arithmetic.rst`) and its registers and bank (`registers.rst`).
+- *Honeydew-SCS architecture review* lists the review findings of the three
+  blocks, their fixes and the tests that cover them.
 
 ## Measured results
 
 Every figure below was measured on this tree by the make target named with it.
-The targets are those of the statement of work and, for the engine, of its
-plan. Both blocks pass `make pnr`: the default build of each is laid out
-whole, every net is routed, the router reports no DRC violation, and setup and
-hold slack are positive at the slow and the fast corner at 80 MHz.
+The targets are those of the statement of work and, for the engine and the
+predistorter, of their plans. The separator and the engine pass `make pnr`:
+the default build of each is laid out whole, every net is routed, the router
+reports no DRC violation, and setup and hold slack are positive at the slow
+and the fast corner at 80 MHz. The predistorter has not been laid out.
 
 ### Separator
 
@@ -226,11 +284,64 @@ stages holds one detector, one canceller and one delay line):
 | hds_cfr_regs | 8,528 | 132,612 |
 | Input and output registers, each stage's subtract and limit | 3,563 | 42,013 |
 
-`make test` runs 209 regression lines: the unit benches of hds_arg,
-hds_asin and hds_cal, the top-level tests of both separator builds and of the
-engine's three builds under the simulator, a subset of each under Verilator,
-including runs from a random initial state, and the chain tests of the engine
-ahead of the separator.
+`make test` runs the predistorter model's self-test and 299 regression
+lines: the unit benches of hds_arg, hds_asin and hds_cal and of the
+predistorter's update pass and bin sums, the top-level tests of both separator
+builds, of the engine's three builds and of both predistorter builds under the
+simulator, a subset of each under Verilator, including runs from a random
+initial state, the chain tests of the engine ahead of the separator, and the
+chain of all three blocks.
+
+### Adaptive predistorter
+
+The predistorter's targets are measured on the outphased test waveform
+(`dv/tests/cases/dpd_phases_long_seed1.hex`, written by its generator from the
+seeded OFDM-like 64-QAM waveform at 12 dB below full scale, limited 7 dB above
+its RMS, with a2 1 dB below a1 and a1 + a2 0.5 dB above the limit) and the
+plant model of the tests: branch gains that depend on the sent outphasing
+(0.5 and 0.3 dB of amplitude, 10, −8 and 4 degrees of phase), feedback through
+a gain of 0.7 at 1.1 rad with seeded noise and 16-bit quantization, d = 1, and
+the default settings. EVM is taken after the best complex gain, and the
+adjacent-channel error is the worse of the two adjacent 20 MHz channels
+against the channel power, each over the samples that one update's tables
+corrected.
+
+| Figure | Target | Measured | Measured by |
+|---|---|---|---|
+| Throughput | one sample per clock, no stall, every pair of a block used | one sample per clock; with zero feedback the decisions are exactly 2^L + 256 edges apart, and every table entry matches the model after each pass | `make test` (throughput, and every dpd test's scoreboard) |
+| Latency, default and phase build | fixed, at most 40 cycles, equal to BUILD | 31 and 12, equal to the BUILD register | `make test` (latency) |
+| Corrected phase words against a double-precision interpolation of the same tables | within 1 LSB | 0.500 LSB max over all 71 predistorter runs | `make test` (every dpd and vdpd test) |
+| Cartesian outputs against a double-precision rotation | 4 LSB max, 1 LSB RMS, amplitude within 0.01 dB | 0.710 LSB max, 0.297 LSB RMS, 0.00078 dB | `make test` (every dpd and vdpd test) |
+| Convergence from zero tables, after 16 updates (zero tables: −12.77 dB EVM, −19.91 dB adjacent) | EVM −40 dB, adjacent-channel error −45 dB | −44.95 dB EVM, −50.77 dB adjacent | `make test` (converge) |
+| Stability, every update from the 16th to the 64th | both figures met | worst −44.65 dB EVM, −50.33 dB adjacent | `make test` (converge) |
+| Mirrored plant, after 16 updates and every later update to the 64th | EVM −30 dB | −34.86 dB after 16, worst −33.92 dB, −37.09 dB after 64 | `make test` (mirror) |
+| Linear plant, each of 8 updates | EVM −60 dB, every entry within 0.1 degree | worst −76.51 dB, largest entry 0.042 degree | `make test` (linear) |
+| Lower-limited samples (outphasing of a half turn), plant and mirror, after 16 updates | converge across the half turn | −45.08 and −35.19 dB EVM overall, the lower-limited samples at −13.10 and −19.55 dB against +10.32 and +7.31 dB at zero tables | `make test` (lower_limit, lower_limit_mirror) |
+| First blocks from zero tables, correct delay, 8 seeds | no refusal in the first 16 blocks | none refused on any seed | `make test` (first_blocks 1 to 8) |
+| Feedback delay off by one | every block refused, tables unchanged | 8 of 8 refused for quality (ρ² 0.794), no update, every table entry zero | `make test` (delay_off_by_one) |
+| Adaptation period at 4,096-pair blocks, d = 255 | at most 16,384 cycles from one swap to the next | 11,958 cycles longest | `make test` (adapt_period) |
+| Chain: engine, separator (calibrated, then held), predistorter with the separator's a1, a2, o1, o2, plant, after 32 updates (start −32.61 dB) | EVM −38 dB, adjacent-channel error −45 dB | −43.49 dB EVM, −49.07 dB adjacent | `make test` (dpdchain chain) |
+| Line coverage of the RTL, after exclusions | 90 % | 96.7 % (1363 of 1409) | `make coverage` |
+| Branch coverage of the RTL, after exclusions | 90 % | 97.1 % (609 of 627) | `make coverage` |
+| Cover points of the test plan with a hit | all | 46 of 46 | `make coverage` |
+| Mutants caught | at least two per unit, at most two waived | 24 rows: 21 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| Synthesis, default build: cells, area (cells and the eleven SRAM macros) | | 190,721 cells, 3.51 mm² | `make synth` (synth-dpd-default) |
+| Worst setup slack at 80 MHz, slow corner, synthesis estimate of the layout | not negative | +0.09 ns (APB read path into the read data register) | `make synth` (synth-dpd-default) |
+| Worst setup slack of the default netlist before any repair (ideal clock, wires by fan-out) | | +1.21 ns (the update unit's divider into its register file) | `make synth` (synth-dpd-default) |
+
+Area by unit from `make synth`, in the predistorter's default build:
+
+| Unit | Cells | Area (µm²) |
+|---|---|---|
+| hds_dpd_apply | 17,061 | 213,298 |
+| hds_dpd_capture (with the three line macros) | 68,448 | 1,293,256 |
+| hds_dpd_accum (with the eight bin macros) | 7,624 | 561,546 |
+| hds_dpd_update | 28,553 | 380,988 |
+| hds_dpd_regs (both bank copies) | 56,459 | 806,326 |
+
+The predistorter's synthesis was run on this tree once, for the default build
+at the slow corner. Its phase build was not synthesized, and neither build has
+been laid out.
 
 ## Verification
 
@@ -246,11 +357,12 @@ recompute the phase accuracy, the recombination EVM and the adjacent-channel
 error from the dumped outputs. Bound checkers carry the concurrent assertions
 of every unit, and every failed assertion counts in the bench's result line.
 
-`make mutants` applies 52 deliberate one-line faults
+`make mutants` applies 76 deliberate one-line faults
 (`dv/mutants/mutants.tsv`) to copies of the RTL, each against its test: 32 on
-the separator's units and 20 on the engine's, four per unit. Fifty are caught,
-two on the engine's register unit are proved equivalent
-(`dv/mutants/waivers.tsv`), and none is waived.
+the separator's units, 20 on the engine's and 24 on the predistorter's, four
+per unit. Seventy-one are caught, two on the engine's register unit and two
+on the predistorter's register unit and top are proved equivalent, and one on
+the predistorter's update unit is waived (`dv/mutants/waivers.tsv`).
 
 `make formal` proves with SymbiYosys (k-induction, induction length 3 to 6)
 that the active copy of a bank is never written, that a swapped copy keeps its
@@ -292,6 +404,41 @@ reloaded in every field, and that every shadow write lands once, a held one at
 s + C + 1 at the earliest. These proofs are unbounded (IC3), at one and two
 stages with M = 2 and a closure of 6 edges, and cover tasks reach a swap, a
 MISSED, a held write and the reload.
+
+The predistorter has a bench of its own (`dv/dpd/tb/`), class-based and
+constrained-random, which runs under the simulator and under Verilator, in
+both builds. Its scoreboard predicts every output cycle (`out_valid`, both
+phase words and the I/Q) from a bit-exact C model of the specification
+(`dv/dpd/model/`), and models the adaptation cycle itself: the record line
+and the pairing, fill and pointer rules, block opening and closing, the
+decision edge, passes, swaps, closures, restarts and held writes. The C model
+does the arithmetic of each pair, the block tests and the pass, and every
+table entry is compared bit for bit after every pass, through the outputs and
+by reading the whole bank back. A double-precision model bounds the
+corrected phase words and the Cartesian outputs. The models and the bench were
+written from the specification without reading the RTL. The model's own
+self-test (`make model-check-dpd`, run by `make test`) checks its pass
+numbers against exact fractions in Python. A C model of the plant (branch
+gains that depend on the sent outphasing, the mirrored and linear variants,
+the receiver's gain and phase, seeded noise 50 dB down, 16-bit feedback) feeds
+the target tests, and a NumPy script computes the EVM and the
+adjacent-channel error from the dumped plant outputs and the limited input,
+independently of the models. The update pass and the bin sums have unit
+benches of their own (`dv/dpd/unit/`), the first against the bit-exact model,
+the second against plain per-bin sums. The chain bench (`dv/dpd/chain/`) runs
+the engine, the separator's default build with its calibration converged and
+then held, and the predistorter with the separator's active a1, a2, o1 and o2,
+on the plant.
+
+`make formal` proves, for the predistorter, that the active copy of its bank
+is never written, that swaps, reloads after swaps, restarts, stops and
+discards, MISSED and held writes follow the register section, and that no APB
+table write lands while the pass owns the shadow, by k-induction (depth 8)
+with two entries per table, in both builds. It proves that every read of the
+bin sums equals a plain per-bin sum of the contributions since the block's
+clear, with forwarding from every update in flight and the touched mask, by
+k-induction (depth 8) at four bins and at two bins with reduced widths and
+segments. Cover tasks reach the events of both proofs.
 
 `make equiv` proves the routed netlist equal to the RTL in two checks, the
 synthesized netlist against the RTL and the routed netlist against the
@@ -349,3 +496,31 @@ the engine) are known on every cycle after reset.
 - A shadow register of the engine read while its bank is closed returns the
   old set, as in the separator, so a read-modify-write then writes back old
   values (architecture review, ER-2).
+- The predistorter has not been laid out, and it has no equivalence check or
+  netlist run. Only its default build is synthesized and timed. Its
+  thinnest margin at synthesis is the APB read path from `paddr` to the read
+  data register, which meets the clock by 0.09 ns in the estimate of the
+  layout.
+- The predistorter's bank proof runs with two entries per table. The front end
+  of the proof did not finish elaborating the 64-entry tables within 15
+  minutes, so the shipped size is not proved. The bin-sum proof runs at four
+  and two bins with reduced widths.
+- Mutant M64 of the predistorter's update unit is waived: it changes only the
+  exponent and sign of a zero quotient, which no later step reads, and this was
+  reasoned and run, not proved (`dv/mutants/waivers.tsv`).
+- The scoreboard of the predistorter's bench learns the edge of an end-of-pass
+  swap from SWAPPED on `irq`, because the specification bounds the pass but
+  does not fix its length. Adaptation tests therefore keep INT_EN at SWAPPED
+  alone. During a pass it does not check LIMITED, CLAMP_COUNT,
+  LAST_PASS.CLAMPED or shadow table reads to the edge, and in strobe mode it
+  masks ARMED, BUSY and STATE while the pass runs, because the edge at which a
+  pass arms is not visible at the ports. Each is checked once the pass has
+  ended.
+- The predistorter's plant scales its noise to a nominal output power, which
+  on the plant with outphasing-dependent gains lies about 1.8 dB above the
+  plant's output, so the feedback's signal-to-noise ratio there is about
+  48 dB rather than 50 dB.
+- The predistorter's chain bench lists the predistorter's files itself rather
+  than its file lists, because the shared packages would otherwise be read
+  twice, so a file added to `rtl/hds_dpd.f` or `rtl/dpd_sva.f` must be added
+  to `dv/dpd/chain.f` too.
