@@ -230,8 +230,9 @@ follows another within 16,384 cycles.
 Restarts
 ========
 
-A restart discards the block in progress, the pass in progress and any update
-that is armed and not yet swapped, clears h, and starts a measuring block. A
+A restart discards the block in progress (also a complete one whose decision
+edge has not come), the pass in progress and any update that is armed and not
+yet swapped, clears h, and starts a measuring block. A
 swap that software armed stays armed.
 The following events restart adaptation at the edge given:
 
