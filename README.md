@@ -300,7 +300,8 @@ seeded OFDM-like 64-QAM waveform at 12 dB below full scale, limited 7 dB above
 its RMS, with a2 1 dB below a1 and a1 + a2 0.5 dB above the limit) and the
 plant model of the tests: branch gains that depend on the sent outphasing
 (0.5 and 0.3 dB of amplitude, 10, −8 and 4 degrees of phase), feedback through
-a gain of 0.7 at 1.1 rad with seeded noise and 16-bit quantization, d = 1, and
+a gain of 0.7 at 1.1 rad with seeded noise and 16-bit quantization, a feedback
+delay drawn from the seed (122 cycles for seed 1) with DELAY.D set to it, and
 the default settings. EVM is taken after the best complex gain, and the
 adjacent-channel error is the worse of the two adjacent 20 MHz channels
 against the channel power, each over the samples that one update's tables
