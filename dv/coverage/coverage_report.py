@@ -97,9 +97,11 @@ def read_data(path):
     return points
 
 
-def unit_of(path):
+def unit_of(path, units=UNITS):
+    """The unit of a file: the listed unit whose name is the file's stem or
+    starts it, followed by an underscore."""
     stem = os.path.splitext(os.path.basename(path))[0]
-    for unit in UNITS:
+    for unit in units:
         if stem == unit or stem.startswith(unit + "_"):
             return unit
     return stem
@@ -112,13 +114,6 @@ def engine_unit_of(path):
             return unit
     return stem
 
-
-def predistorter_unit_of(path):
-    stem = os.path.splitext(os.path.basename(path))[0]
-    for unit in PREDISTORTER_UNITS:
-        if stem == unit or stem.startswith(unit + "_"):
-            return unit
-    return stem
 
 
 def family_of_file(path):
@@ -162,7 +157,8 @@ ENGINE = Design("Line and branch coverage of the crest-factor reduction engine "
                 list(ENGINE_UNITS), engine_unit_of, family="engine", prefix="engine: ")
 PREDISTORTER = Design("Line and branch coverage of the adaptive predistorter "
                       "(rtl/hds_dpd_*.sv), after exclusions",
-                      PREDISTORTER_UNITS, predistorter_unit_of, family="predistorter",
+                      PREDISTORTER_UNITS, lambda path: unit_of(path, PREDISTORTER_UNITS),
+                      family="predistorter",
                       prefix="predistorter: ")
 
 
