@@ -32,4 +32,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/hds_dpd_top.sv" -match "*regs_adapt_*"
 // package, and the phase build uses only part of its own.
 lint_off -rule UNUSEDPARAM -file "*rtl/hds_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/hds_dpd_pkg.sv"
-lint_off -rule SYNCASYNCNET -file "*rtl/hds_dpd_update.sv"
