@@ -61,7 +61,7 @@ module hds_dpd_regs
   // Register map
   // ==========================================================================
   localparam logic [ApbDataWidth-1:0] IdValue = 32'h4844_4450;  // "HDDP"
-  localparam logic [ApbDataWidth-1:0] VersionValue = 32'h0000_0001;
+  localparam logic [ApbDataWidth-1:0] VersionValue = 32'h0001_0000;
   localparam logic [ApbDataWidth-1:0] BuildValue = {16'(Latency), 14'd0, Adapt, Cartesian};
 
   // Pages of 64 words, paddr[11:8]

@@ -47,7 +47,7 @@
  * Reset values
  * ---------------------------------------------------------------------------- */
 #define HDS_DPD_ID_VALUE                0x48444450u  /* "HDDP" */
-#define HDS_DPD_VERSION_VALUE           0x00000001u  /* 0.1 */
+#define HDS_DPD_VERSION_VALUE           0x00010000u  /* 1.0 */
 #define HDS_DPD_BUILD_DEFAULT           0x001F0003u
 #define HDS_DPD_BUILD_PHASE             0x000C0000u
 #define HDS_DPD_BLOCK_RESET             0x0602010Cu

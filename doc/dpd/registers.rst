@@ -26,7 +26,7 @@ one to clear) and W1S (write one to set).
 Address         Name                Access  Reset         Content
 ==============  ==================  ======  ============  ==========================================
 0x000           ID                  RO      0x4844_4450   Block identifier, "HDDP" in ASCII
-0x004           VERSION             RO      0x0000_0001   Major version in 31:16, minor in 15:0
+0x004           VERSION             RO      0x0001_0000   Major version in 31:16, minor in 15:0 (1.0)
 0x008           BUILD               RO      see below     Build parameters and latency
 0x010           CTRL                RW      0x0000_0000   Enables, swap mode, arm, disarm
 0x014           STATUS              W1C     0x0000_0000   Sticky status

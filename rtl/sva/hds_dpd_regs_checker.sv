@@ -76,7 +76,7 @@ module hds_dpd_regs_checker
   localparam logic [ApbAddrWidth-1:0] AddrTable2Active = 12'h400;
 
   localparam logic [ApbDataWidth-1:0] IdValue = 32'h4844_4450;
-  localparam logic [ApbDataWidth-1:0] VersionValue = 32'h0000_0001;
+  localparam logic [ApbDataWidth-1:0] VersionValue = 32'h0001_0000;
   localparam logic [ApbDataWidth-1:0] BuildValue = {16'(Latency), 14'd0, Adapt, Cartesian};
 
   localparam int unsigned MissedFlag = 3;

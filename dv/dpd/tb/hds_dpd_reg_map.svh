@@ -32,7 +32,7 @@ localparam bit [11:0] RegT2Active    = 12'h400;
 // Fields and reset values
 // ----------------------------------------------------------------------------
 localparam bit [31:0] IdValue      = 32'h4844_4450;
-localparam bit [31:0] VersionValue = 32'h0000_0001;
+localparam bit [31:0] VersionValue = 32'h0001_0000;
 localparam bit [31:0] BlockReset   = 32'h0602_010C;
 localparam bit [31:0] LimitReset   = 32'h0000_2000;
 localparam bit [31:0] QminReset    = 32'h0000_E666;
