@@ -15,6 +15,7 @@ package hds_dpd_chain_pkg;
   localparam int unsigned CalCommits  = 12;
   localparam int unsigned Updates     = 32;
   localparam real         BranchRatio = 0.891250938;  // a2 / a1, 1 dB
+  localparam real         PlantSnrDb  = 50.0;
 
   // --------------------------------------------------------------------------
   // The separator's feedback: the beats that the plant returns to the
@@ -49,19 +50,31 @@ package hds_dpd_chain_pkg;
     endfunction
   endclass
 
-  // Plant output of every presented slot while logging, with its edge
+  // Plant output and feedback beat of every presented slot while logging,
+  // with its edge
   class hds_dpd_chain_plant_log extends hds_dpd_env_pkg::hds_dpd_plant_listener;
-    longint unsigned presented_edges[$];
-    real             out_re[$];
-    real             out_im[$];
-    bit              logging;
+    hds_dpd_env_pkg::hds_dpd_fb_driver fb;
+    longint unsigned                   presented_edges[$];
+    real                               out_re[$];
+    real                               out_im[$];
+    bit [31:0]                         fb_beats[$];
+    int unsigned                       missing;
+    bit                                logging;
+
+    function new(hds_dpd_env_pkg::hds_dpd_fb_driver fb);
+      this.fb = fb;
+    endfunction
 
     virtual function void plant_output(longint unsigned presented_edge, bit [15:0] phase1,
                                        bit [15:0] phase2, real out_re, real out_im);
+      bit [31:0] beat = '0;
       if (!logging) return;
+      if (fb.beats.exists(presented_edge + fb.delay)) beat = fb.beats[presented_edge+fb.delay];
+      else missing++;
       presented_edges.push_back(presented_edge);
       this.out_re.push_back(out_re);
       this.out_im.push_back(out_im);
+      fb_beats.push_back(beat);
     endfunction
   endclass
 
@@ -108,7 +121,7 @@ package hds_dpd_chain_pkg;
     function void attach_predistorter(hds_dpd_env_pkg::hds_dpd_env predistorter);
       this.predistorter = predistorter;
       input_log = new();
-      plant_log = new();
+      plant_log = new(predistorter.fb);
       valid_log = new();
       separator.monitor.add_listener(input_log);
       predistorter.fb.add_listener(plant_log);
@@ -194,7 +207,7 @@ package hds_dpd_chain_pkg;
       predistorter.set_ctrl(1'b1);
       predistorter.fb.use_plant(hds_dpd_env_pkg::FbPlantOut, hds_dpd_env_pkg::PlantHarsh,
                                 int'($urandom()), PlantDelay, int'(plant_a1), int'(plant_a2),
-                                50.0);
+                                PlantSnrDb);
       predistorter.write(hds_dpd_env_pkg::RegDelay, 32'(PlantDelay));
 
       program_engine(6'h1 << CfrStOverflow);
@@ -263,10 +276,14 @@ package hds_dpd_chain_pkg;
       end
       $fdisplay(fd, "# test chain");
       $fdisplay(fd, "# amplitudes %0d %0d", bank_a1, bank_a2);
-      $fdisplay(fd, "# index update out_re out_im ref_re ref_im");
+      $fdisplay(fd, "# snr_db %.1f", PlantSnrDb);
+      $fdisplay(fd, "# index update out_re out_im fb_i fb_q ref_re ref_im");
       foreach (plant_log.presented_edges[index]) begin
         longint unsigned presented = plant_log.presented_edges[index];
         bit [31:0]       beat;
+        bit [31:0]       fb_beat = plant_log.fb_beats[index];
+        int              fb_i = int'($signed(fb_beat[15:0]));
+        int              fb_q = int'($signed(fb_beat[31:16]));
         if (!valid_log.valid.exists(presented)) continue;
         entry       = presented - DpdLatency;
         source_edge = entry - cfg.latency;
@@ -276,8 +293,8 @@ package hds_dpd_chain_pkg;
         end
         while (update < publish_edges.size() && publish_edges[update] < entry) update++;
         beat = input_log.beats[source_edge];
-        $fdisplay(fd, "%0d %0d %.9e %.9e %.9e %.9e", input_log.numbers[source_edge], update,
-                  plant_log.out_re[index], plant_log.out_im[index],
+        $fdisplay(fd, "%0d %0d %.9e %.9e %0d %0d %.9e %.9e", input_log.numbers[source_edge],
+                  update, plant_log.out_re[index], plant_log.out_im[index], fb_i, fb_q,
                   real'($signed(beat[15:0])) / 32768.0, real'($signed(beat[31:16])) / 32768.0);
         written++;
       end
@@ -285,6 +302,8 @@ package hds_dpd_chain_pkg;
       check(missing == 0, $sformatf("%0d presented samples without a separator input beat",
                                     missing));
       check(written > 0, "no plant output was logged");
+      check(plant_log.missing == 0, $sformatf("%0d logged slots without a feedback beat",
+                                              plant_log.missing));
       note($sformatf("%0d plant outputs over %0d updates written to %s", written,
                      publish_edges.size(), path));
     endfunction

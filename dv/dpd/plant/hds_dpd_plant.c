@@ -17,11 +17,17 @@
  * two branches.
  *
  * The receiver returns G y with G = 0.7 exp(j 1.1), in LSB of a 16-bit word
- * with 1.0 full scale at 32,768 LSB, plus complex Gaussian noise. The noise
- * power is fixed, snr_db below the feedback power of a nominal output whose
- * RMS lies 7.5 dB below a_1 + a_2 (the envelope limit 7 dB over the input RMS
- * and a_1 + a_2 0.5 dB above it), so it does not follow the signal. I and Q
+ * with 1.0 full scale at 32,768 LSB, plus complex Gaussian noise, and I and Q
  * are rounded to the nearest integer and saturated to 16 bits.
+ *
+ * The noise follows the plant's own output power, block by block. In each
+ * block of 16,384 presented samples its power is snr_db below the mean power
+ * of G y over the block before. In the first block it is set, sample by
+ * sample, from the mean over the samples so far, the current one included.
+ * Every presented sample counts, valid or not, because the DACs send each
+ * one. A level held from the first block would not do, because the tables
+ * move the output power as they converge, on the mirrored plant by about
+ * 0.7 dB over 64 updates.
  * -------------------------------------------------------------------------- */
 #define HDS_DPD_PLANT_PI         3.14159265358979323846
 #define HDS_DPD_PLANT_DEGREE     (HDS_DPD_PLANT_PI / 180.0)
@@ -30,7 +36,7 @@
 #define HDS_DPD_PLANT_FB_SCALE   32768.0
 #define HDS_DPD_PLANT_FB_GAIN    0.7
 #define HDS_DPD_PLANT_FB_PHASE   1.1
-#define HDS_DPD_PLANT_PEAK_DB    7.5
+#define HDS_DPD_PLANT_BLOCK      16384
 #define HDS_DPD_PLANT_FB_MAX     32767.0
 #define HDS_DPD_PLANT_FB_MIN     (-32768.0)
 
@@ -42,6 +48,10 @@ typedef struct {
     int    feedback;
     double fb_re;
     double fb_im;
+    double noise_ratio; /* noise over signal power, per rail */
+    double power_sum;   /* G y over the block so far, LSB^2 */
+    int    counted;     /* samples in power_sum */
+    int    settled;     /* a whole block has been measured */
     double noise_sigma; /* per rail, LSB */
     uint64_t state;
     int    spare_valid;
@@ -104,8 +114,6 @@ void *hds_dpd_plant_new(int variant, int seed, int a1, int a2, double snr_db)
 {
     hds_dpd_plant_t *plant;
     double           sign = 1.0;
-    double           nominal;
-    double           noise_power;
 
     if (variant < HDS_DPD_PLANT_HARSH || variant > HDS_DPD_PLANT_ZERO) return NULL;
     plant = (hds_dpd_plant_t *)calloc(1, sizeof(*plant));
@@ -129,10 +137,7 @@ void *hds_dpd_plant_new(int variant, int seed, int a1, int a2, double snr_db)
     plant->feedback = variant != HDS_DPD_PLANT_ZERO;
     plant->fb_re    = HDS_DPD_PLANT_FB_GAIN * cos(HDS_DPD_PLANT_FB_PHASE) * HDS_DPD_PLANT_FB_SCALE;
     plant->fb_im    = HDS_DPD_PLANT_FB_GAIN * sin(HDS_DPD_PLANT_FB_PHASE) * HDS_DPD_PLANT_FB_SCALE;
-    nominal         = (plant->a[0] + plant->a[1]) * pow(10.0, -HDS_DPD_PLANT_PEAK_DB / 20.0) *
-              HDS_DPD_PLANT_FB_GAIN * HDS_DPD_PLANT_FB_SCALE;
-    noise_power        = nominal * nominal * pow(10.0, -snr_db / 10.0);
-    plant->noise_sigma = sqrt(noise_power / 2.0);
+    plant->noise_ratio = pow(10.0, -snr_db / 10.0) / 2.0;
 
     plant->state = 0x5DEECE66DULL ^ ((uint64_t)(uint32_t)seed << 17) ^ (uint64_t)(uint32_t)seed;
     return plant;
@@ -153,6 +158,8 @@ void hds_dpd_plant_sample(void *handle, int phase1, int phase2, int *fb_i, int *
     double           half_cos;
     double           re = 0.0;
     double           im = 0.0;
+    double           signal_re;
+    double           signal_im;
     double           noise_re;
     double           noise_im;
 
@@ -181,14 +188,31 @@ void hds_dpd_plant_sample(void *handle, int phase1, int phase2, int *fb_i, int *
     *out_re = re;
     *out_im = im;
 
+    /* Output power of the block */
+    signal_re = plant->fb_re * re - plant->fb_im * im;
+    signal_im = plant->fb_re * im + plant->fb_im * re;
+    plant->power_sum += signal_re * signal_re + signal_im * signal_im;
+    plant->counted++;
+    if (!plant->settled) {
+        plant->noise_sigma = sqrt(plant->power_sum / plant->counted * plant->noise_ratio);
+    }
+
     /* Receiver, one noise pair per sample whether or not it is returned */
     noise_re = plant->noise_sigma * hds_dpd_plant_gauss(plant);
     noise_im = plant->noise_sigma * hds_dpd_plant_gauss(plant);
+
+    /* Noise level of the next block */
+    if (plant->counted == HDS_DPD_PLANT_BLOCK) {
+        plant->noise_sigma = sqrt(plant->power_sum / HDS_DPD_PLANT_BLOCK * plant->noise_ratio);
+        plant->power_sum   = 0.0;
+        plant->counted     = 0;
+        plant->settled     = 1;
+    }
     if (!plant->feedback) {
         *fb_i = 0;
         *fb_q = 0;
         return;
     }
-    *fb_i = (int)hds_dpd_plant_quantize(plant->fb_re * re - plant->fb_im * im + noise_re);
-    *fb_q = (int)hds_dpd_plant_quantize(plant->fb_re * im + plant->fb_im * re + noise_im);
+    *fb_i = (int)hds_dpd_plant_quantize(signal_re + noise_re);
+    *fb_q = (int)hds_dpd_plant_quantize(signal_im + noise_im);
 }

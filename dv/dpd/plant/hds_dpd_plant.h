@@ -15,8 +15,10 @@ extern "C" {
 #define HDS_DPD_PLANT_ZERO   3 /* no feedback: every beat is zero */
 
 /* A plant with branch amplitudes a1 and a2 (UQ1.15, as the bank holds them)
- * and feedback noise snr_db below the plant output's power. The noise is
- * seeded, so two plants made with the same arguments give the same beats. */
+ * and feedback noise snr_db below the noise-free feedback's power, measured
+ * over each block of 16,384 presented samples and applied to the next. The
+ * noise is seeded, so two plants made with the same arguments and fed the
+ * same phase words give the same beats. */
 void *hds_dpd_plant_new(int variant, int seed, int a1, int a2, double snr_db);
 void hds_dpd_plant_free(void *plant);
 

@@ -8,21 +8,24 @@ input, for each set of tables that the run published.
 OUT/dpd_plant.txt is written by the test:
 
   # test NAME
-  # index update out_re out_im
+  # snr_db S
+  # index update out_re out_im fb_i fb_q
   <one line per valid presented sample, in presentation order>
 
 index is the sample's position in the phase-word case (0 to 127,999), update
 the number of published updates in the tables that corrected it (0 for the
-tables before the first update), and out_re, out_im the noise-free plant
-output in input full-scale units. OUT/dpd_tables.txt, when a test needs it,
+tables before the first update), out_re, out_im the noise-free plant output
+in input full-scale units, and fb_i, fb_q the feedback beat that the plant
+returned for it (signed 16-bit LSB). S is the plant's noise setting, which
+must match the test's. OUT/dpd_tables.txt, when a test needs it,
 holds one line "update U T1[0..63] T2[0..63]" per published update, entries
 as signed integers in 1/256 LSB.
 
 The reference x is the limited input that gen_dpd_phases.py defines, rebuilt
 from the OFDM case. The chain test dumps the separator's input beat of each
-sample instead, as two more columns ref_re and ref_im in full-scale units,
-with a line "# amplitudes A1 A2" holding the separator's a1 and a2 (UQ1.15);
-its index counts the separator's input beats, and x is that beat with its
+sample instead, as two more columns ref_re and ref_im in full-scale units
+after fb_q, with a line "# amplitudes A1 A2" holding the separator's a1 and
+a2 (UQ1.15); its index counts the separator's input beats, and x is that beat with its
 envelope limited to [|a1 - a2|, a1 + a2]. A window is every sample corrected
 by one update's tables, and it must be one contiguous stretch of the input. In each window
 the output y is scaled by the complex gain g = sum(x* y) / sum(|x|^2) that
@@ -35,6 +38,15 @@ fits it best, and the error is y / g - x:
                   overlapped)
   lower limit     sum |y/g - x|^2 / sum |x|^2 over the samples on the
                   separator's lower limit (outphasing of a half turn)
+  feedback SNR    sum |G y|^2 / sum |b - G y|^2, with b the beat and
+                  G = 0.7 exp(j 1.1) at 32,768 LSB to full scale, so the
+                  quantization counts as noise
+
+The feedback SNR of the run, over every sample of the dump, must lie within
+0.2 dB of the test's setting (50 dB unless the test says otherwise). The SNR
+of each window and of the checked windows together is printed beside it; a
+single window's figure also moves with that window's own signal power, by
+about 0.1 dB.
 
 Usage: dpd_targets.py OUT [--cases DIR]"""
 
@@ -51,14 +63,19 @@ SEGMENT = 512
 MIN_WINDOW = 4 * SEGMENT
 ENTRIES = 64
 ENTRY_PER_DEGREE = 65536.0 * 256.0 / 360.0
-HEADER = ("index", "update", "out_re", "out_im")
+HEADER = ("index", "update", "out_re", "out_im", "fb_i", "fb_q")
 HEADER_REFERENCE = HEADER + ("ref_re", "ref_im")
 FULL_SCALE = 32768.0
+FEEDBACK_GAIN = 0.7 * np.exp(1j * 1.1) * FULL_SCALE
+SNR_DB = 50.0
+SNR_BOUND_DB = 0.2
 
 # Per test: updates checked (first to last, each one), and limits in dB or
-# degrees; None leaves a figure unchecked
+# degrees; None leaves a figure unchecked. snr is the feedback SNR that the
+# run must hold, SNR_DB unless given.
 TARGETS = {
     "converge":           dict(first=16, last=64, evm=-40.0, adjacent=-45.0),
+    "converge_48db":      dict(first=16, last=64, evm=-40.0, adjacent=-45.0, snr=48.0),
     "mirror":             dict(first=16, last=64, evm=-30.0),
     "linear":             dict(first=1, last=8, evm=-60.0, entry_degrees=0.1),
     "lower_limit":        dict(first=16, last=16, evm=-40.0, adjacent=-45.0, lower=-10.0),
@@ -83,11 +100,13 @@ def load_generator(cases):
 
 
 def read_plant(path):
-    """Test name, amplitudes (or None) and the columns of the plant dump."""
+    """Test name, amplitudes (or None), noise setting and the columns of the
+    plant dump."""
     if not os.path.isfile(path):
         fail(f"no plant dump {path}")
     test = None
     amplitudes = None
+    setting = None
     columns = None
     rows = []
     with open(path, encoding="utf-8") as handle:
@@ -103,6 +122,11 @@ def read_plant(path):
                         amplitudes = (int(words[2], 10), int(words[3], 10))
                     except ValueError:
                         fail(f"{path}:{number}: amplitudes that are not integers")
+                elif len(words) == 3 and words[1] == "snr_db":
+                    try:
+                        setting = float(words[2])
+                    except ValueError:
+                        fail(f"{path}:{number}: a noise setting that is not a number")
                 elif tuple(words[1:]) in (HEADER, HEADER_REFERENCE) and columns is None:
                     columns = len(words) - 1
                 else:
@@ -114,14 +138,20 @@ def read_plant(path):
                 fail(f"{path}:{number}: expected {columns} fields, found {len(words)}")
             try:
                 values = [int(words[0], 10), int(words[1], 10)]
-                values += [float(word) for word in words[2:]]
+                values += [float(words[2]), float(words[3])]
+                values += [int(words[4], 10), int(words[5], 10)]
+                values += [float(word) for word in words[6:]]
             except ValueError:
-                fail(f"{path}:{number}: not two integers and {columns - 2} reals")
+                fail(f"{path}:{number}: not the integers and reals of the header")
             if values[0] < 0 or values[1] < 0 or not all(np.isfinite(values[2:])):
                 fail(f"{path}:{number}: a negative index or update, or a value not finite")
+            if not all(-32768 <= value <= 32767 for value in values[4:6]):
+                fail(f"{path}:{number}: a feedback beat beyond 16 bits")
             rows.append(values)
     if test is None:
         fail(f"{path}: no '# test NAME' line")
+    if setting is None:
+        fail(f"{path}: no '# snr_db S' line")
     if not rows:
         fail(f"{path}: no samples")
     if columns == len(HEADER_REFERENCE) and amplitudes is None:
@@ -129,9 +159,10 @@ def read_plant(path):
     table = np.array(rows, dtype=np.float64)
     reference = None
     if columns == len(HEADER_REFERENCE):
-        reference = table[:, 4] + 1j * table[:, 5]
-    return test, amplitudes, table[:, 0].astype(np.int64), table[:, 1].astype(np.int64), \
-        table[:, 2] + 1j * table[:, 3], reference
+        reference = table[:, 6] + 1j * table[:, 7]
+    return test, amplitudes, setting, table[:, 0].astype(np.int64), \
+        table[:, 1].astype(np.int64), table[:, 2] + 1j * table[:, 3], \
+        table[:, 4] + 1j * table[:, 5], reference
 
 
 def read_tables(path):
@@ -177,6 +208,16 @@ def decibels(numerator, denominator):
     return 10.0 * np.log10(max(numerator, 1e-300) / denominator)
 
 
+def feedback_powers(output, feedback):
+    """Power of G y and of the beat's departure from it, summed."""
+    signal = FEEDBACK_GAIN * output
+    return float(np.sum(np.abs(signal) ** 2)), float(np.sum(np.abs(feedback - signal) ** 2))
+
+
+def snr_decibels(signal, noise):
+    return np.inf if noise == 0.0 else decibels(signal, noise)
+
+
 def window_figures(reference, output, on_lower):
     """EVM, adjacent-channel error and lower-limit error of one window."""
     energy = float(np.sum(np.abs(reference) ** 2))
@@ -208,11 +249,12 @@ def main():
     parser.add_argument("--cases", default=os.path.join(here, "..", "..", "tests", "cases"))
     args = parser.parse_args()
 
-    test, amplitudes, index, update, output, beats = read_plant(
+    test, amplitudes, setting, index, update, output, feedback, beats = read_plant(
         os.path.join(args.out, "dpd_plant.txt"))
     if test not in TARGETS:
         fail(f"test {test} has no targets here")
     target = TARGETS[test]
+    snr_target = target.get("snr", SNR_DB)
 
     if beats is None:
         generator = load_generator(args.cases)
@@ -252,15 +294,16 @@ def main():
         if result is None:
             failed.append(f"update {number}: no signal in its window")
             continue
-        figures[number] = (members.size,) + result
+        figures[number] = (members.size,) + result + \
+            feedback_powers(output[members], feedback[members])
 
     print(f"test {test}: {output.size} samples, updates 0 to {int(update.max())}")
-    for number, (count, evm, adjacent, lower, gain) in sorted(figures.items()):
+    for number, (count, evm, adjacent, lower, gain, signal, noise) in sorted(figures.items()):
         text = (f"  update {number:3d}: {count:6d} samples, EVM {evm:7.2f} dB, "
                 f"adjacent-channel error {adjacent:7.2f} dB")
         if lower is not None:
             text += f", lower limit {lower:7.2f} dB"
-        print(text + f", gain {gain:.4f}")
+        print(text + f", gain {gain:.4f}, feedback SNR {snr_decibels(signal, noise):6.2f} dB")
 
     # Targets
     worst_evm = -np.inf
@@ -269,7 +312,7 @@ def main():
         if number not in figures:
             failed.append(f"update {number}: no window of {MIN_WINDOW} samples or more")
             continue
-        _, evm, adjacent, lower, _ = figures[number]
+        _, evm, adjacent, lower, _, _, _ = figures[number]
         worst_evm = max(worst_evm, evm)
         worst_adjacent = max(worst_adjacent, adjacent)
         if evm > target["evm"]:
@@ -299,6 +342,24 @@ def main():
                               f"degrees, beyond {target['entry_degrees']:g}")
         print(f"largest entry after updates {target['first']} to {target['last']}: "
               f"{largest / ENTRY_PER_DEGREE:.4f} degrees")
+
+    # Feedback SNR of the run, and of the checked windows
+    checked = [figures[number] for number in range(target["first"], target["last"] + 1)
+               if number in figures]
+    if checked:
+        signal = sum(figure[5] for figure in checked)
+        noise = sum(figure[6] for figure in checked)
+        count = sum(figure[0] for figure in checked)
+        print(f"feedback SNR of updates {target['first']} to {target['last']}: "
+              f"{snr_decibels(signal, noise):.3f} dB over {count} samples")
+    snr = snr_decibels(*feedback_powers(output, feedback))
+    print(f"feedback SNR of the run: {snr:.3f} dB over {output.size} samples (target "
+          f"{snr_target:g} dB within {SNR_BOUND_DB:g} dB)")
+    if setting != snr_target:
+        failed.append(f"the plant was set to {setting:g} dB, the test needs {snr_target:g} dB")
+    if not abs(snr - snr_target) <= SNR_BOUND_DB:
+        failed.append(f"feedback SNR {snr:.3f} dB, not within {SNR_BOUND_DB:g} dB of "
+                      f"{snr_target:g} dB")
 
     if np.isfinite(worst_evm):
         print(f"worst of updates {target['first']} to {target['last']}: EVM {worst_evm:.2f} dB "

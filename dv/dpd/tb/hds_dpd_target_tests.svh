@@ -31,31 +31,86 @@ class hds_dpd_waveform_source extends hds_dpd_phase_source;
 endclass
 
 // ----------------------------------------------------------------------------
-// Plant output of every valid sample of the waveform, with its entry edge
+// Receiver of the plant and the SNR that every target run must hold
+// ----------------------------------------------------------------------------
+localparam real TargetFbGain     = 0.7;
+localparam real TargetFbPhase    = 1.1;      // rad
+localparam real TargetFbScale    = 32768.0;  // LSB at full scale
+localparam real TargetSnrDb      = 50.0;
+localparam real TargetSnrBoundDb = 0.2;
+
+// ----------------------------------------------------------------------------
+// Plant output and feedback beat of every valid sample of the waveform, with
+// its entry edge. The feedback SNR is measured against G y over the same
+// samples, so quantization counts as noise.
 // ----------------------------------------------------------------------------
 class hds_dpd_plant_log extends hds_dpd_plant_listener;
   hds_dpd_waveform_source source;
+  hds_dpd_fb_driver       fb;
   longint unsigned        latency;
   longint unsigned        entry_edges[$];
   int unsigned            indices[$];
   real                    out_re[$];
   real                    out_im[$];
+  bit [31:0]              fb_beats[$];
 
-  function new(hds_dpd_waveform_source source, longint unsigned latency);
-    this.source  = source;
-    this.latency = latency;
+  // Feedback SNR
+  bit                     metering;
+  real                    signal_sum;
+  real                    noise_sum;
+  longint unsigned        metered;
+  longint unsigned        missing;
+
+  function new(hds_dpd_waveform_source source, hds_dpd_fb_driver fb, longint unsigned latency);
+    this.source   = source;
+    this.fb       = fb;
+    this.latency  = latency;
+    this.metering = 1'b1;
+  endfunction
+
+  function void restart_meter(bit metering);
+    this.metering = metering;
+    signal_sum    = 0.0;
+    noise_sum     = 0.0;
+    metered       = 0;
+    missing       = 0;
+  endfunction
+
+  function real snr_db();
+    if (metered == 0 || noise_sum <= 0.0) return 0.0;
+    return 10.0 * $log10(signal_sum / noise_sum);
+  endfunction
+
+  function void meter(real out_re, real out_im, bit [31:0] beat);
+    real signal_re = TargetFbScale * TargetFbGain *
+        (out_re * $cos(TargetFbPhase) - out_im * $sin(TargetFbPhase));
+    real signal_im = TargetFbScale * TargetFbGain *
+        (out_im * $cos(TargetFbPhase) + out_re * $sin(TargetFbPhase));
+    real error_re = real'($signed(beat[15:0])) - signal_re;
+    real error_im = real'($signed(beat[31:16])) - signal_im;
+    signal_sum += signal_re * signal_re + signal_im * signal_im;
+    noise_sum  += error_re * error_re + error_im * error_im;
+    metered++;
   endfunction
 
   virtual function void plant_output(longint unsigned presented_edge, bit [15:0] phase1,
                                      bit [15:0] phase2, real out_re, real out_im);
     longint unsigned entry;
+    bit [31:0]       beat = '0;
     if (presented_edge < latency) return;
     entry = presented_edge - latency;
     if (!source.entries.exists(entry)) return;
+    if (fb.beats.exists(presented_edge + fb.delay)) begin
+      beat = fb.beats[presented_edge+fb.delay];
+      if (metering) meter(out_re, out_im, beat);
+    end else begin
+      missing++;
+    end
     entry_edges.push_back(entry);
     indices.push_back(source.entries[entry]);
     this.out_re.push_back(out_re);
     this.out_im.push_back(out_im);
+    fb_beats.push_back(beat);
     source.entries.delete(entry);
   endfunction
 endclass
@@ -72,6 +127,7 @@ class hds_dpd_target_test extends hds_dpd_base_test;
   int unsigned            delay;
   int                     variant;
   int                     plant_seed;
+  real                    snr_db = TargetSnrDb;
   int unsigned            first_index;
 
   // Published updates: pointer edge of each, and the active tables read
@@ -155,15 +211,17 @@ class hds_dpd_target_test extends hds_dpd_base_test;
     env.swap_in();
     env.set_ctrl(1'b1);
 
-    plant_log = new(source, env.cfg.latency);
-    env.fb.use_plant(FbPlantOut, variant, plant_seed, plant_delay, int'(amp1), int'(amp2), 50.0);
+    plant_log = new(source, env.fb, env.cfg.latency);
+    env.fb.use_plant(FbPlantOut, variant, plant_seed, plant_delay, int'(amp1), int'(amp2),
+                     snr_db);
     env.fb.add_listener(plant_log);
     env.write(RegDelay, 32'(delay));
     source.next_index  = first_index;
     source.running     = 1'b1;
     env.samples.source = source;
-    note($sformatf("plant %s, seed %0d, delay %0d edges, DELAY.D %0d, waveform from sample %0d",
-                   variant_name(variant), plant_seed, plant_delay, delay, first_index));
+    note($sformatf({"plant %s at %.1f dB SNR, seed %0d, delay %0d edges, DELAY.D %0d, ",
+                    "waveform from sample %0d"}, variant_name(variant), snr_db, plant_seed,
+                   plant_delay, delay, first_index));
   endtask
 
   static function string variant_name(int variant);
@@ -237,12 +295,16 @@ class hds_dpd_target_test extends hds_dpd_base_test;
       return;
     end
     $fdisplay(fd, "# test %s", name);
-    $fdisplay(fd, "# index update out_re out_im");
+    $fdisplay(fd, "# snr_db %.1f", snr_db);
+    $fdisplay(fd, "# index update out_re out_im fb_i fb_q");
     foreach (plant_log.entry_edges[index]) begin
+      bit [31:0] beat = plant_log.fb_beats[index];
+      int        fb_i = int'($signed(beat[15:0]));
+      int        fb_q = int'($signed(beat[31:16]));
       while (update < publish_edges.size() && publish_edges[update] < plant_log.entry_edges[index])
         update++;
-      $fdisplay(fd, "%0d %0d %.9e %.9e", plant_log.indices[index], update,
-                plant_log.out_re[index], plant_log.out_im[index]);
+      $fdisplay(fd, "%0d %0d %.9e %.9e %0d %0d", plant_log.indices[index], update,
+                plant_log.out_re[index], plant_log.out_im[index], fb_i, fb_q);
     end
     $fclose(fd);
 
@@ -275,6 +337,19 @@ class hds_dpd_target_test extends hds_dpd_base_test;
                    updated, data[15:0], real'(data[15:0]) / 65536.0));
   endtask
 
+  // Feedback SNR of the run's waveform samples against the plant's setting
+  function void check_snr();
+    real measured = plant_log.snr_db();
+    note($sformatf("feedback SNR %.3f dB over %0d waveform samples, plant set to %.1f dB",
+                   measured, plant_log.metered, snr_db));
+    check(plant_log.missing == 0, $sformatf("%0d waveform samples without a feedback beat",
+                                            plant_log.missing));
+    check(plant_log.metered > 0, "no feedback beat was measured");
+    check(measured >= snr_db - TargetSnrBoundDb && measured <= snr_db + TargetSnrBoundDb,
+          $sformatf("feedback SNR %.3f dB, %.1f dB within %.1f dB expected", measured, snr_db,
+                    TargetSnrBoundDb));
+  endfunction
+
   function void check_dump_coverage(int unsigned updates);
     check(plant_log.entry_edges.size() > 0, "no plant output was logged");
     check(publish_edges.size() >= updates,
@@ -284,17 +359,20 @@ endclass
 
 // ----------------------------------------------------------------------------
 // converge, mirror, linear, lower_limit, lower_limit_mirror: adaptation from
-// zero tables on the plant, default settings, dumps for dpd_targets.py
+// zero tables on the plant, default settings, dumps for dpd_targets.py.
+// converge_48db is converge with the feedback noise 2 dB stronger.
 // ----------------------------------------------------------------------------
 class hds_dpd_plant_target_test extends hds_dpd_target_test;
   int          plant_variant;
   int unsigned update_count;
   bit          no_refusal;
 
-  function new(string name, int plant_variant, int unsigned update_count);
+  function new(string name, int plant_variant, int unsigned update_count,
+               real snr_db = TargetSnrDb);
     super.new(name);
     this.plant_variant = plant_variant;
     this.update_count  = update_count;
+    this.snr_db        = snr_db;
   endfunction
 
   // Every entry of every update within 0.1 degree (4,660 entry units)
@@ -351,6 +429,7 @@ class hds_dpd_plant_target_test extends hds_dpd_target_test;
       end
     end
     env.read_bank();
+    check_snr();
     write_dumps();
   endtask
 endclass
@@ -381,6 +460,7 @@ class hds_dpd_first_blocks_test extends hds_dpd_target_test;
     check(updated >= 14, $sformatf("UPDATE_COUNT %0d after 16 blocks", updated));
     source.running = 1'b0;
     env.read_bank();
+    check_snr();
   endtask
 endclass
 
@@ -445,6 +525,7 @@ class hds_dpd_delay_off_by_one_test extends hds_dpd_target_test;
       end
     end
     source.running = 1'b0;
+    check_snr();
   endtask
 endclass
 
@@ -478,6 +559,7 @@ class hds_dpd_adapt_period_test extends hds_dpd_target_test;
     end
     note($sformatf("longest swap-to-swap period %0d cycles over %0d updates", longest,
                    publish_edges.size()));
+    check_snr();
   endtask
 endclass
 
@@ -527,6 +609,7 @@ class hds_dpd_throughput_test extends hds_dpd_target_test;
     bit [31:0]       updated;
     if (!load_waveform()) return;
     setup(PlantZero, d);
+    plant_log.restart_meter(1'b0);
     env.set_block(log2);
     note($sformatf("blocks of 2^%0d pairs", log2));
     poll();
@@ -553,7 +636,8 @@ class hds_dpd_throughput_test extends hds_dpd_target_test;
     // The plant: every pair of each block enters the bin sums
     spaced = 1'b1;
     env.set_ctrl(1'b1);
-    env.fb.use_plant(FbPlantOut, PlantHarsh, plant_seed, d, int'(amp1), int'(amp2), 50.0);
+    env.fb.use_plant(FbPlantOut, PlantHarsh, plant_seed, d, int'(amp1), int'(amp2), snr_db);
+    plant_log.restart_meter(1'b1);
     env.start_adaptation();
     env.wait_updates(3, 5 * 40_000);
     polling = 1'b0;
@@ -564,6 +648,7 @@ class hds_dpd_throughput_test extends hds_dpd_target_test;
     check(polls > 1000, "too few reads during the blocks");
     source.running = 1'b0;
     env.read_bank();
+    check_snr();
   endtask
 endclass
 
@@ -574,6 +659,10 @@ function automatic hds_dpd_base_test create_target_test(string name);
   case (name)
     "converge": begin
       hds_dpd_plant_target_test test = new("converge", PlantHarsh, 64);
+      return test;
+    end
+    "converge_48db": begin
+      hds_dpd_plant_target_test test = new("converge_48db", PlantHarsh, 64, TargetSnrDb - 2.0);
       return test;
     end
     "mirror": begin
