@@ -121,6 +121,32 @@ typedef enum int {
   FbPlantIn    // the plant on the input words, as if presented uncorrected
 } hds_dpd_fb_mode_e;
 
+// Receiver gain between the plant and the port: each rail of a plant beat is
+// scaled, rounded to the nearest integer and saturated to 16 bits
+class hds_dpd_fb_scaler;
+  real             scale;
+  longint unsigned rails;
+  longint unsigned saturated;
+
+  function new(real scale = 1.0);
+    this.scale = scale;
+  endfunction
+
+  function int rail_value(int value);
+    real scaled = $floor(real'(value) * scale + 0.5);
+    rails++;
+    if (scaled > 32767.0) begin
+      saturated++;
+      return 32767;
+    end
+    if (scaled < -32768.0) begin
+      saturated++;
+      return -32768;
+    end
+    return int'(scaled);
+  endfunction
+endclass
+
 // Tests that follow the plant's output see each presented sample here
 class hds_dpd_plant_listener;
   virtual function void plant_output(longint unsigned presented_edge, bit [15:0] phase1,
@@ -142,6 +168,7 @@ class hds_dpd_fb_driver;
   chandle                    plant;
   bit [31:0]                 beats[longint unsigned];
   hds_dpd_plant_listener     listeners[$];
+  hds_dpd_fb_scaler          scaler;        // none: the plant's beats as they are
   longint unsigned           offered;
 
   function new(virtual hds_dpd_fb_if vif, virtual hds_dpd_out_if out_vif,
@@ -187,6 +214,10 @@ class hds_dpd_fb_driver;
     real out_re;
     real out_im;
     hds_dpd_plant_sample(plant, int'(phase1), int'(phase2), fb_i, fb_q, out_re, out_im);
+    if (scaler != null) begin
+      fb_i = scaler.rail_value(fb_i);
+      fb_q = scaler.rail_value(fb_q);
+    end
     beats[presented_edge+delay] = {16'(fb_q), 16'(fb_i)};
     foreach (listeners[index]) begin
       listeners[index].plant_output(presented_edge, phase1, phase2, out_re, out_im);

@@ -12,6 +12,18 @@ class hds_dpd_record;
   bit [15:0] corrected2;
 endclass
 
+// Tests that follow the estimator see each counted pair and each block
+// decision here, while the bit-exact model still holds that block's sums
+class hds_dpd_model_observer;
+  virtual function void paired(chandle model, hds_dpd_record record, int fb_i, int fb_q, int a1,
+                               int a2, int o1, int o2);
+  endfunction
+
+  virtual function void decided(chandle model, longint unsigned edge_index, bit measuring,
+                                int reason, int quality);
+  endfunction
+endclass
+
 // Cycles the scoreboard holds ahead of the edge that it models
 class hds_dpd_window;
   hds_dpd_cycle cycles[longint unsigned];
@@ -40,6 +52,7 @@ class hds_dpd_reg_model;
   hds_dpd_coverage cov;
   hds_dpd_window   window;
   chandle          model;
+  hds_dpd_model_observer observers[$];
 
   // --------------------------------------------------------------------------
   // Bank: copy[ptr] is active
@@ -672,6 +685,11 @@ class hds_dpd_reg_model;
                        int'(record.corrected2), rail(cycle.fb_tdata[15:0]),
                        rail(cycle.fb_tdata[31:16]), int'(a1[ptr]), int'(a2[ptr]), int'(o1[ptr]),
                        int'(o2[ptr]));
+    foreach (observers[index]) begin
+      observers[index].paired(model, record, rail(cycle.fb_tdata[15:0]),
+                              rail(cycle.fb_tdata[31:16]), int'(a1[ptr]), int'(a2[ptr]),
+                              int'(o1[ptr]), int'(o2[ptr]));
+    end
     cov.pair(int'(delay), int'(block_log2), state);
     pair_count++;
     pairs_total++;
@@ -695,6 +713,7 @@ class hds_dpd_reg_model;
                              "at edge %0d: reason %0d, quality %0d"},
                             measuring ? "measuring" : "update", pair_count, last_pair_edge, n,
                             reason, quality));
+    foreach (observers[index]) observers[index].decided(model, n, measuring, reason, quality);
     blocks_decided++;
     last_decision       = n;
     last_decided_reason = reason;

@@ -13,6 +13,7 @@ package hds_dpd_tests_pkg;
   `include "hds_dpd_adapt_tests.svh"
   `include "hds_dpd_random_tests.svh"
   `include "hds_dpd_target_tests.svh"
+  `include "hds_dpd_gain_tests.svh"
 
   function automatic hds_dpd_base_test create_own_test(string name);
     case (name)
@@ -98,6 +99,18 @@ package hds_dpd_tests_pkg;
       end
       "random": begin
         hds_dpd_constrained_random_test test = new();
+        return test;
+      end
+      "gain_steps": begin
+        hds_dpd_gain_steps_test test = new();
+        return test;
+      end
+      "gain_floor": begin
+        hds_dpd_gain_floor_test test = new();
+        return test;
+      end
+      "gain_ceiling": begin
+        hds_dpd_gain_ceiling_test test = new();
         return test;
       end
       default: return create_target_test(name);
