@@ -197,7 +197,13 @@ blocks use, h = E / C = E · C* / |C|²:
 3. sh = 17 − X_h, limited to the range 0 to 47.
 
 Then h · y = (h_re + j h_im) · y · 2^−sh is the feedback in the units of x.
-Because |h| ≥ √(E/Y), sh never exceeds 42. The lower limit is reached only by a
+The upper limit is never reached from the ports. Every non-zero x has
+|x| ≥ 1, so Σ|x| ≤ E, and a beat has |y| ≤ 2^15.5, so |C| ≤ 2^15.5 · E and
+|h| ≥ 2^−15.5. The larger of hr and hi is then at least 2^−16, X_h is at least
+−17 after the truncations of the pass numbers, and sh never exceeds 34. The
+limit at 47 is kept, and so is the zero that rnd_sh gives g for sh of 35 or
+more, but neither can be met. A reference of a single LSB against full-scale
+feedback gives sh = 33. The lower limit is reached only by a
 block whose feedback is about 2^18 times weaker than its reference, whose h is
 then too small by 2^(X_h − 17). Such a block passes the tests only with a QMIN
 near zero. A restart sets h to zero (h_re = h_im = 0, sh = 0), so the errors of
