@@ -30,14 +30,23 @@ foreach key {top filelist sdc out} {
 }
 if {[llength $option(lib)] == 0} { error "synth.tcl: at least one 'lib' is required" }
 
-# Sources from the file list, one path a line, '//' and '#' start comments
-proc read_file_list {path} {
+# Sources from the file list, one path a line, '//' and '#' start comments.
+# A line '-f LIST' reads LIST in its place, its paths also from the current
+# folder. A source named twice is refused, because a package read twice is an
+# error in some tools.
+proc read_file_list {path {depth 0}} {
+  if {$depth > 8} { error "synth.tcl: file lists nested too deep at $path" }
+  if {![file exists $path]} { error "synth.tcl: missing file list $path" }
   set channel [open $path r]
   set files [list]
   foreach line [split [read $channel] "\n"] {
     regsub {(//|#).*$} $line {} line
     set line [string trim $line]
     if {$line eq ""} { continue }
+    if {[regexp {^-f\s+(\S+)$} $line -> nested]} {
+      lappend files {*}[read_file_list $nested [expr {$depth + 1}]]
+      continue
+    }
     if {[string match {+*} $line] || [string match {-*} $line]} {
       error "synth.tcl: option '$line' in $path is not supported"
     }
@@ -50,6 +59,11 @@ proc read_file_list {path} {
 }
 
 set sources [read_file_list $option(filelist)]
+foreach source $sources {
+  if {[llength [lsearch -exact -all $sources $source]] > 1} {
+    error "synth.tcl: $option(filelist) names $source more than once"
+  }
+}
 set reports [file join $option(out) reports]
 file mkdir $reports
 
