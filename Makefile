@@ -53,6 +53,13 @@ DPD_MODEL_C := dv/dpd/model/hds_dpd_model.c dv/dpd/model/hds_dpd_real.c \
 # The engine, the separator's default build and the predistorter in a row
 DPD_CHAIN_F := dv/dpd/chain.f
 
+# A file list with the lists that it reads by -f and their sources, as
+# prerequisites
+list_inputs = $(1) $(call list_walk,$(file < $(1)))
+list_walk   = $(if $(1),$(if $(filter -f,$(firstword $(1))),$(call list_inputs,$(word 2,$(1))) \
+                $(call list_walk,$(wordlist 3,$(words $(1)),$(1))),$(filter %.sv %.v,$(firstword $(1))) \
+                $(call list_walk,$(wordlist 2,$(words $(1)),$(1)))))
+
 # Unit benches: name, file list and top
 UNIT_arg  := dv/unit/hds_arg_tb.f hds_arg_tb
 UNIT_asin := dv/unit/hds_asin_tb.f hds_asin_tb
@@ -399,7 +406,7 @@ GATE_CHECK     = $(word 5,$(shell awk '$$1 == "top" && $$2 == "default" && $$3 =
 
 .PHONY: equiv gate gate-test gate-reset
 
-$(SYN_NETLIST): $(filter %.sv %.v,$(file < $(RTL_F_default))) $(RTL_F_default) $(SYN_SDC) syn/synth.mk \
+$(SYN_NETLIST): $(call list_inputs,$(RTL_F_default)) $(SYN_SDC) syn/synth.mk \
                 tools/synth.tcl
 	$(MAKE) --no-print-directory synth-default BUILD_DIR=$(BUILD_DIR)
 
@@ -437,7 +444,7 @@ CFR_GATE_CHECK     = $(word 5,$(shell awk '$$1 == "cfr" && $$2 == "default" && \
 
 .PHONY: equiv-cfr gate-cfr gate-cfr-test gate-cfr-reset
 
-$(CFR_SYN_NETLIST): $(filter %.sv %.v,$(file < $(CFR_RTL_F))) $(CFR_RTL_F) $(SYN_CFR_SDC) \
+$(CFR_SYN_NETLIST): $(call list_inputs,$(CFR_RTL_F)) $(SYN_CFR_SDC) \
                     syn/synth.mk tools/synth.tcl
 	$(MAKE) --no-print-directory synth-cfr-default BUILD_DIR=$(BUILD_DIR)
 

@@ -2,11 +2,5 @@
 // cfr_sva.f : bound checkers of the crest-factor reduction engine
 // ============================================================================
 
-rtl/sva/hds_sva_pkg.sv
-rtl/sva/hds_cfr_detect_checker.sv
-rtl/sva/hds_cfr_cancel_checker.sv
-rtl/sva/hds_cfr_stage_checker.sv
-rtl/sva/hds_cfr_regs_checker.sv
-rtl/sva/hds_cfr_top_checker.sv
-dv/formal/hds_cfr_regs_reference.sv
-dv/formal/hds_cfr_regs_formal_checker.sv
+-f rtl/sva_shared.f
+-f rtl/cfr_sva_units.f

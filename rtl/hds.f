@@ -2,32 +2,7 @@
 // hds.f : RTL of the default build
 // ============================================================================
 
-rtl/hds_pkg.sv
-rtl/hds_cordic_pkg.sv
-rtl/hds_regs_pkg.sv
-rtl/hds_cal_pkg.sv
-rtl/hds_in.sv
-rtl/hds_polar.sv
-rtl/hds_arg_add.sv
-rtl/hds_arg_delay.sv
-rtl/hds_arg_divider.sv
-rtl/hds_arg_mult.sv
-rtl/hds_arg_root.sv
-rtl/hds_arg.sv
-rtl/hds_asin_cordic.sv
-rtl/hds_asin.sv
-rtl/hds_combine_rotator.sv
-rtl/hds_combine.sv
-rtl/hds_ram_2p.sv
-rtl/hds_cal_align.sv
-rtl/hds_cal_correlator.sv
-rtl/hds_cal_divider.sv
-rtl/hds_cal_cordic.sv
-rtl/hds_cal_solver.sv
-rtl/hds_cal_update.sv
-rtl/hds_cal.sv
-rtl/hds_regs_bank.sv
-rtl/hds_regs_closure.sv
-rtl/hds_regs_prep.sv
-rtl/hds_regs.sv
-rtl/hds_top.sv
+-f rtl/hds_shared.f
+-f rtl/hds_units.f
+-f rtl/hds_shared_ram.f
+-f rtl/hds_cal_units.f

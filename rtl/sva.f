@@ -2,17 +2,6 @@
 // sva.f : Bound checkers of the default build
 // ============================================================================
 
-rtl/sva/hds_sva_pkg.sv
-rtl/sva/hds_in_checker.sv
-rtl/sva/hds_polar_checker.sv
-rtl/sva/hds_arg_checker.sv
-rtl/sva/hds_asin_checker.sv
-rtl/sva/hds_combine_checker.sv
-rtl/sva/hds_cal_checker.sv
-rtl/sva/hds_regs_checker.sv
-dv/formal/hds_in_reference.sv
-dv/formal/hds_in_formal_checker.sv
-dv/formal/hds_regs_reference.sv
-dv/formal/hds_regs_formal_checker.sv
-dv/formal/hds_cal_count_reference.sv
-dv/formal/hds_cal_count_formal_checker.sv
+-f rtl/sva_shared.f
+-f rtl/sva_units.f
+-f rtl/sva_cal_units.f

@@ -2,72 +2,15 @@
 // chain.f : crest-factor engine ahead of the separator, with the chain bench
 // ============================================================================
 
-// Separator, default build
-rtl/hds_pkg.sv
-rtl/hds_cordic_pkg.sv
-rtl/hds_regs_pkg.sv
-rtl/hds_cal_pkg.sv
-rtl/hds_in.sv
-rtl/hds_polar.sv
-rtl/hds_arg_add.sv
-rtl/hds_arg_delay.sv
-rtl/hds_arg_divider.sv
-rtl/hds_arg_mult.sv
-rtl/hds_arg_root.sv
-rtl/hds_arg.sv
-rtl/hds_asin_cordic.sv
-rtl/hds_asin.sv
-rtl/hds_combine_rotator.sv
-rtl/hds_combine.sv
-rtl/hds_ram_2p.sv
-rtl/hds_cal_align.sv
-rtl/hds_cal_correlator.sv
-rtl/hds_cal_divider.sv
-rtl/hds_cal_cordic.sv
-rtl/hds_cal_solver.sv
-rtl/hds_cal_update.sv
-rtl/hds_cal.sv
-rtl/hds_regs_bank.sv
-rtl/hds_regs_closure.sv
-rtl/hds_regs_prep.sv
-rtl/hds_regs.sv
-rtl/hds_top.sv
+// Separator, default build, with the shared packages and wrappers
+-f rtl/hds.f
 
-// Crest-factor engine, which shares the RAM wrapper above
-rtl/hds_cfr_pkg.sv
-rtl/hds_cfr_vector.sv
-rtl/hds_cfr_rotate.sv
-rtl/hds_cfr_detect.sv
-rtl/hds_cfr_cpg.sv
-rtl/hds_cfr_sum.sv
-rtl/hds_cfr_cancel.sv
-rtl/hds_cfr_delay.sv
-rtl/hds_cfr_stage.sv
-rtl/hds_cfr_regs.sv
-rtl/hds_cfr_top.sv
+// Crest-factor engine, less the RAM wrapper that the separator's list holds
+-f rtl/hds_cfr_units.f
 
 // Bound checkers of both blocks
-rtl/sva/hds_sva_pkg.sv
-rtl/sva/hds_in_checker.sv
-rtl/sva/hds_polar_checker.sv
-rtl/sva/hds_arg_checker.sv
-rtl/sva/hds_asin_checker.sv
-rtl/sva/hds_combine_checker.sv
-rtl/sva/hds_cal_checker.sv
-rtl/sva/hds_regs_checker.sv
-dv/formal/hds_in_reference.sv
-dv/formal/hds_in_formal_checker.sv
-dv/formal/hds_regs_reference.sv
-dv/formal/hds_regs_formal_checker.sv
-dv/formal/hds_cal_count_reference.sv
-dv/formal/hds_cal_count_formal_checker.sv
-rtl/sva/hds_cfr_detect_checker.sv
-rtl/sva/hds_cfr_cancel_checker.sv
-rtl/sva/hds_cfr_stage_checker.sv
-rtl/sva/hds_cfr_regs_checker.sv
-rtl/sva/hds_cfr_top_checker.sv
-dv/formal/hds_cfr_regs_reference.sv
-dv/formal/hds_cfr_regs_formal_checker.sv
+-f rtl/sva.f
+-f rtl/cfr_sva_units.f
 
 // Testbench
 +incdir+dv/tb

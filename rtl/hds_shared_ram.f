@@ -1,0 +1,5 @@
+// ============================================================================
+// hds_shared_ram.f : RAM wrapper of the separator, engine and predistorter
+// ============================================================================
+
+rtl/hds_ram_2p.sv
