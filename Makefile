@@ -363,23 +363,28 @@ $(addprefix synth-cfr-,$(CFR_BUILDS)): synth-cfr-%:
 # ----------------------------------------------------------------------------
 # Layout
 # ----------------------------------------------------------------------------
-# The default builds of the separator and of the engine placed and routed at
-# the slow and fast corners, from their netlists of synthesis. The flow's
-# folders go to PNR_DIR and PNR_CFR_DIR.
+# The default builds of the separator, the engine and the predistorter
+# placed and routed at the slow and fast corners, from their netlists of
+# synthesis. The flow's folders go to PNR_DIR, PNR_CFR_DIR and PNR_DPD_DIR.
 include tools/pnr.mk
 
 PNR_DIR     ?= $(BUILD_DIR)/pnr
 PNR_CFR_DIR ?= $(BUILD_DIR)/pnr-cfr
+PNR_DPD_DIR ?= $(BUILD_DIR)/pnr-dpd
 
-.PHONY: pnr pnr-cfr
+.PHONY: pnr pnr-cfr pnr-dpd
 
-pnr: synth-default pnr-cfr
+pnr: synth-default pnr-cfr pnr-dpd
 	$(call pnr_run,$(SYN_DIR_default)/$(SYN_TOP).v,syn/pnr/config.mk,$(PNR_DIR))
 	python3 syn/pnr/layout_report.py --work $(PNR_DIR)
 
 pnr-cfr: synth-cfr-default
 	$(call pnr_run,$(SYN_CFR_DIR_default)/$(SYN_CFR_TOP).v,syn/cfr/config.mk,$(PNR_CFR_DIR))
 	python3 syn/pnr/layout_report.py --work $(PNR_CFR_DIR) --design $(SYN_CFR_TOP)
+
+pnr-dpd: synth-dpd-default
+	$(call pnr_run,$(SYN_DPD_DIR_default)/$(SYN_DPD_TOP).v,syn/dpd/config.mk,$(PNR_DPD_DIR))
+	python3 syn/pnr/layout_report.py --work $(PNR_DPD_DIR) --design $(SYN_DPD_TOP)
 
 # ----------------------------------------------------------------------------
 # Equivalence and netlist runs
