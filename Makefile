@@ -415,7 +415,7 @@ $(SYN_NETLIST): $(call list_inputs,$(RTL_F_default)) $(SYN_SDC) syn/synth.mk \
                 tools/synth.tcl
 	$(MAKE) --no-print-directory synth-default BUILD_DIR=$(BUILD_DIR)
 
-equiv: $(SYN_NETLIST) equiv-cfr
+equiv: $(SYN_NETLIST) equiv-cfr equiv-dpd
 	test -f $(EQUIV_NETLIST) || { echo "equivalence: missing netlist $(EQUIV_NETLIST)" >&2; exit 1; }
 	$(call equiv_rtl_run,$(RTL_F_default),$(SYN_TOP),$(PARAMS_default),$(SYN_NETLIST),\
 	  $(SYN_STAGES_default),$(EQUIV_DIR)/synthesis,$(SYN_LIBS_default),$(SYN_CLOCK))
@@ -423,7 +423,7 @@ equiv: $(SYN_NETLIST) equiv-cfr
 	  $(call equiv_netlist_run,$(SYN_NETLIST),$(SYN_TOP),$(EQUIV_NETLIST),$(EQUIV_DIR)/netlist,\
 	    $(SYN_LIBS_default),$(SYN_CLOCK),$(EQUIV_DROP)))
 
-gate: gate-test gate-reset gate-cfr
+gate: gate-test gate-reset gate-cfr gate-dpd
 
 gate-test: $(GATE_NETLIST)
 	rm -rf $(GATE_OUT) && mkdir -p $(GATE_OUT)
@@ -474,3 +474,43 @@ gate-cfr-reset: $(CFR_GATE_NETLIST)
 	mkdir -p $(GATE_DIR)
 	$(call gate_sim_run,,dv/gate/hds_cfr_gate_reset_tb.sv $(CFR_GATE_NETLIST) $(SYN_CELL_MODELS),\
 	  hds_cfr_gate_reset_tb,$(GATE_SEED),$(SYN_MODEL_DEFINES),,$(GATE_DIR)/cfr-reset.log)
+
+# The predistorter's default build, in the same two checks and two runs, with
+# its eleven macros compared at their pins. Its netlist run takes
+# DPD_GATE_TEST and adds the model of the 64-word macro.
+DPD_SYN_NETLIST    = $(SYN_DPD_DIR_default)/$(SYN_DPD_TOP).v
+DPD_EQUIV_NETLIST ?= $(PNR_DPD_DIR)/results/ihp-sg13g2/$(SYN_DPD_TOP)/base/6_final.v
+DPD_EQUIV_DROP    ?=
+DPD_GATE_NETLIST  ?= $(DPD_SYN_NETLIST)
+DPD_GATE_TEST     ?= offsets
+DPD_GATE_OUT       = $(GATE_DIR)/dpd-$(DPD_GATE_TEST)-$(GATE_SEED)
+DPD_GATE_CHECK     = $(word 5,$(shell awk '$$1 == "dpd" && $$2 == "default" && \
+                       $$3 == "$(DPD_GATE_TEST)" && $$4 == "$(GATE_SEED)"' dv/tests.list))
+
+.PHONY: equiv-dpd gate-dpd gate-dpd-test gate-dpd-reset
+
+$(DPD_SYN_NETLIST): $(call list_inputs,$(DPD_RTL_F)) $(SYN_DPD_SDC) \
+                    syn/synth.mk tools/synth.tcl
+	$(MAKE) --no-print-directory synth-dpd-default BUILD_DIR=$(BUILD_DIR)
+
+equiv-dpd: $(DPD_SYN_NETLIST)
+	test -f $(DPD_EQUIV_NETLIST) || { echo "equivalence: missing netlist $(DPD_EQUIV_NETLIST)" >&2; exit 1; }
+	$(call equiv_rtl_run,$(DPD_RTL_F),$(SYN_DPD_TOP),$(DPD_PARAMS_default),$(DPD_SYN_NETLIST),\
+	  $(SYN_DPD_STAGES_default),$(EQUIV_DIR)/dpd-synthesis,$(SYN_DPD_LIBS_default),$(SYN_CLOCK))
+	$(if $(filter $(abspath $(DPD_SYN_NETLIST)),$(abspath $(DPD_EQUIV_NETLIST))),,\
+	  $(call equiv_netlist_run,$(DPD_SYN_NETLIST),$(SYN_DPD_TOP),$(DPD_EQUIV_NETLIST),\
+	    $(EQUIV_DIR)/dpd-netlist,$(SYN_DPD_LIBS_default),$(SYN_CLOCK),$(DPD_EQUIV_DROP)))
+
+gate-dpd: gate-dpd-test gate-dpd-reset
+
+gate-dpd-test: $(DPD_GATE_NETLIST)
+	rm -rf $(DPD_GATE_OUT) && mkdir -p $(DPD_GATE_OUT)
+	$(call gate_sim_run,$(DPD_TB_F),$(DPD_MODEL_C) $(DPD_GATE_NETLIST) $(SYN_DPD_CELL_MODELS),\
+	  hds_dpd_tb,$(GATE_SEED),HDS_NETLIST $(SYN_MODEL_DEFINES),\
+	  +HDS_TEST=$(DPD_GATE_TEST) +HDS_OUT=$(DPD_GATE_OUT),$(DPD_GATE_OUT)/sim.log)
+	$(if $(DPD_GATE_CHECK),python3 $(DPD_GATE_CHECK) $(DPD_GATE_OUT))
+
+gate-dpd-reset: $(DPD_GATE_NETLIST)
+	mkdir -p $(GATE_DIR)
+	$(call gate_sim_run,,dv/gate/hds_dpd_gate_reset_tb.sv $(DPD_GATE_NETLIST) $(SYN_DPD_CELL_MODELS),\
+	  hds_dpd_gate_reset_tb,$(GATE_SEED),$(SYN_MODEL_DEFINES),,$(GATE_DIR)/dpd-reset.log)

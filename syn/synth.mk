@@ -101,3 +101,9 @@ SYN_CELL_MODELS   := $(SYN_KIT)/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
                      $(SYN_KIT)/sg13g2_sram/verilog/RM_IHPSG13_2P_256x32_c2_bm_bist.v \
                      $(SYN_KIT)/sg13g2_sram/verilog/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v
 SYN_MODEL_DEFINES := FUNCTIONAL
+
+# The predistorter's bin sums add the 64-word macro, whose model sits on a
+# core model of its own
+SYN_DPD_CELL_MODELS := $(SYN_CELL_MODELS) \
+                       $(SYN_KIT)/sg13g2_sram/verilog/RM_IHPSG13_2P_64x32_c2.v \
+                       $(SYN_KIT)/sg13g2_sram/verilog/RM_IHPSG13_2P_core_behavioral_ideal.v
