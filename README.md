@@ -12,12 +12,10 @@ separator. The predistorter corrects each branch phase from tables indexed by
 the outphasing angle, which it learns from the observation receiver, so that
 the two amplifiers' dependence on each other through the combiner is undone.
 
-The repository's last release is 1.1: the separator 1.0 and the crest-factor
-reduction engine 1.0, both of which pass `make pnr`, and whose VERSION
-registers read 0x0001_0000 (major 1, minor 0). The predistorter is new since
-that release. It is complete and meets its targets in simulation, and it is
-synthesized and timed, but it has not been laid out. Its VERSION register
-reads 0x0000_0001 (0.1).
+This is release 1.2 of the repository: the separator 1.0, the crest-factor
+reduction engine 1.0 and the adaptive predistorter 1.0. Each block passes
+`make pnr`, `make equiv` and `make gate`, and each VERSION register reads
+0x0001_0000 (major 1, minor 0).
 
 ```
             hds_cfr_top (crest-factor reduction engine)
@@ -147,6 +145,13 @@ The predistorter's two builds, which share one file list (`rtl/hds_dpd.f`):
 | default | 1         | 1     | 31      |
 | phase   | 0         | 0     | 12      |
 
+Each RTL file and each bound checker is named in exactly one file list. The
+block lists (`rtl/hds.f`, `rtl/hds_phase.f`, `rtl/hds_cfr.f`,
+`rtl/hds_dpd.f` and their checker lists) and the chain benches include the
+shared packages and wrappers (`rtl/hds_shared.f`, `rtl/hds_shared_ram.f`,
+`rtl/sva_shared.f`) and each block's own units with `-f`, so no build reads a
+file twice.
+
 ## Running
 
 ```
@@ -157,7 +162,7 @@ make mutants  # planted one-line faults, each against the test that must catch i
 make formal   # SymbiYosys proofs of the banks, the input stage, the update, the counters and the bin sums
 make coverage # line, branch and cover point coverage under Verilator
 make synth    # synthesis of all six builds at the slow corner, 80 MHz
-make pnr      # layout of the separator's and the engine's default builds at the slow and fast corners
+make pnr      # layout of the three blocks' default builds at the slow and fast corners
 make equiv    # equivalence of the routed netlists of make pnr and the RTL
 make gate     # netlist runs: one top-level test of each block and a start from X
 ```
@@ -189,10 +194,11 @@ The documents in `doc/` are reStructuredText:
 
 Every figure below was measured on this tree by the make target named with it.
 The targets are those of the statement of work and, for the engine and the
-predistorter, of their plans. The separator and the engine pass `make pnr`:
-the default build of each is laid out whole, every net is routed, the router
-reports no DRC violation, and setup and hold slack are positive at the slow
-and the fast corner at 80 MHz. The predistorter has not been laid out.
+predistorter, of their plans. The separator's and the engine's figures were
+measured on the RTL of their releases, which this tree keeps unchanged. All
+three blocks pass `make pnr`: the default build of each is laid out whole,
+every net is routed, the router reports no DRC violation, and setup and hold
+slack are positive at the slow and the fast corner at 80 MHz.
 
 ### Separator
 
@@ -300,12 +306,18 @@ seeded OFDM-like 64-QAM waveform at 12 dB below full scale, limited 7 dB above
 its RMS, with a2 1 dB below a1 and a1 + a2 0.5 dB above the limit) and the
 plant model of the tests: branch gains that depend on the sent outphasing
 (0.5 and 0.3 dB of amplitude, 10, −8 and 4 degrees of phase), feedback through
-a gain of 0.7 at 1.1 rad with seeded noise and 16-bit quantization, a feedback
+a gain of 0.7 at 1.1 rad with seeded Gaussian noise 50 dB below the plant's
+own output power and 16-bit quantization, a feedback
 delay drawn from the seed (122 cycles for seed 1) with DELAY.D set to it, and
 the default settings. EVM is taken after the best complex gain, and the
 adjacent-channel error is the worse of the two adjacent 20 MHz channels
 against the channel power, each over the samples that one update's tables
-corrected.
+corrected. The plant measures the output power over each block of 16,384
+presented samples and sets the noise of the next block from it (in the first
+block, from the samples so far), so the noise follows the output as the
+tables converge. Every target run measures its feedback SNR against the
+noise-free output and fails outside 50 ± 0.2 dB. The runs measured 49.93 to
+50.05 dB.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -314,10 +326,11 @@ corrected.
 | Corrected phase words against a double-precision interpolation of the same tables | within 1 LSB | 0.500 LSB max over all 71 predistorter runs | `make test` (every dpd and vdpd test) |
 | Cartesian outputs against a double-precision rotation | 4 LSB max, 1 LSB RMS, amplitude within 0.01 dB | 0.710 LSB max, 0.297 LSB RMS, 0.00078 dB | `make test` (every dpd and vdpd test) |
 | Convergence from zero tables, after 16 updates (zero tables: −12.77 dB EVM, −19.91 dB adjacent) | EVM −40 dB, adjacent-channel error −45 dB | −44.95 dB EVM, −50.77 dB adjacent | `make test` (converge) |
-| Stability, every update from the 16th to the 64th | both figures met | worst −44.65 dB EVM, −50.33 dB adjacent | `make test` (converge) |
-| Mirrored plant, after 16 updates and every later update to the 64th | EVM −30 dB | −34.86 dB after 16, worst −33.92 dB, −37.09 dB after 64 | `make test` (mirror) |
-| Linear plant, each of 8 updates | EVM −60 dB, every entry within 0.1 degree | worst −76.51 dB, largest entry 0.042 degree | `make test` (linear) |
-| Lower-limited samples (outphasing of a half turn), plant and mirror, after 16 updates | converge across the half turn | −45.08 and −35.19 dB EVM overall, the lower-limited samples at −13.10 and −19.55 dB against +10.32 and +7.31 dB at zero tables | `make test` (lower_limit, lower_limit_mirror) |
+| Stability, every update from the 16th to the 64th | both figures met | worst −44.66 dB EVM, −50.34 dB adjacent | `make test` (converge) |
+| Convergence and stability with the feedback noise 48 dB below the output (a harsher plant than stated) | as above | −44.95 dB EVM, −50.77 dB adjacent after 16 updates, worst −44.65 dB and −50.33 dB | `make test` (converge_48db) |
+| Mirrored plant, after 16 updates and every later update to the 64th | EVM −30 dB | −34.86 dB after 16, worst −33.92 dB, −37.10 dB after 64 | `make test` (mirror) |
+| Linear plant, each of 8 updates | EVM −60 dB, every entry within 0.1 degree | worst −76.53 dB, largest entry 0.043 degree | `make test` (linear) |
+| Lower-limited samples (outphasing of a half turn), plant and mirror, after 16 updates | converge across the half turn | −45.08 and −35.19 dB EVM overall, the lower-limited samples at −13.09 and −19.56 dB against +10.32 and +7.31 dB at zero tables | `make test` (lower_limit, lower_limit_mirror) |
 | First blocks from zero tables, correct delay, 8 seeds | no refusal in the first 16 blocks | none refused on any seed | `make test` (first_blocks 1 to 8) |
 | Feedback delay off by one | every block refused, tables unchanged | 8 of 8 refused for quality (ρ² 0.794), no update, every table entry zero | `make test` (delay_off_by_one) |
 | Adaptation period at 4,096-pair blocks, d = 255 | at most 16,384 cycles from one swap to the next | 11,958 cycles longest | `make test` (adapt_period) |
@@ -326,23 +339,35 @@ corrected.
 | Branch coverage of the RTL, after exclusions | 90 % | 97.1 % (609 of 627) | `make coverage` |
 | Cover points of the test plan with a hit | all | 46 of 46 | `make coverage` |
 | Mutants caught | at least two per unit, at most two waived | 24 rows: 21 killed, 2 proved equivalent, 1 waived | `make mutants` |
-| Synthesis, default build: cells, area (cells and the eleven SRAM macros) | | 190,721 cells, 3.51 mm² | `make synth` (synth-dpd-default) |
-| Worst setup slack at 80 MHz, slow corner, synthesis estimate of the layout | not negative | +0.09 ns (APB read path into the read data register) | `make synth` (synth-dpd-default) |
-| Worst setup slack of the default netlist before any repair (ideal clock, wires by fan-out) | | +1.21 ns (the update unit's divider into its register file) | `make synth` (synth-dpd-default) |
+| Gain inverse at the ends of its shift range, feedback scaled by 8, by 1/64 and mostly noise | every output, flag, counter and table entry equal to the model | sh from 0 (limited) to 33, the largest that the ports allow, error rails saturated about 14,000 times in gain_steps and 35,000 in gain_floor, all equal to the model | `make test` (gain_steps, gain_floor, gain_ceiling) |
+| Synthesis, default build: cells, area (cells and the eleven SRAM macros) | | 190,730 cells, 3.51 mm² | `make synth` (synth-dpd-default) |
+| Synthesis, phase build: cells, area | | 63,081 cells, 0.90 mm² | `make synth` (synth-dpd-phase) |
+| Worst setup slack at 80 MHz, slow corner, synthesis estimate of the layout, default and phase build | not negative | +0.03 ns and +0.12 ns (APB read path into the read data register) | `make synth` |
+| Worst setup slack of the netlist before any repair (ideal clock, wires by fan-out), default and phase build | | +0.93 ns and +1.97 ns (APB read path) | `make synth` |
+| Layout: cells (without fill), area of cells and macros | | 234,638 cells, 4.01 mm² | `make pnr` (pnr-dpd) |
+| Layout: core area, utilization | | 7.79 mm², 51.5 % | `make pnr` (pnr-dpd) |
+| Worst setup slack, slow corner (1.08 V) and fast corner (1.32 V) | not negative | +1.22 ns and +5.58 ns | `make pnr` (pnr-dpd) |
+| Worst hold slack, slow and fast corner | not negative | +0.46 ns and +0.07 ns | `make pnr` (pnr-dpd) |
+| Router DRC violations, unrouted nets, ports without a minimum and a maximum delay | 0 | 0, 0, 0 | `make pnr` (pnr-dpd) |
+| Equivalence of the routed netlist and the RTL, eleven macros compared at their pins | proved | equivalent (both checks exit 0) | `make equiv` (equiv-dpd) |
+| offsets on the synthesized netlist with the kit's cell and macro models | pass | pass, 281,741 checks, every table entry equal to the model after each pass | `make gate` (gate-dpd-test) |
+| Control outputs known after reset from X | all five | all five, 78,121 checks | `make gate` (gate-dpd-reset) |
 
 Area by unit from `make synth`, in the predistorter's default build:
 
 | Unit | Cells | Area (µm²) |
 |---|---|---|
-| hds_dpd_apply | 17,061 | 213,298 |
-| hds_dpd_capture (with the three line macros) | 68,448 | 1,293,256 |
-| hds_dpd_accum (with the eight bin macros) | 7,624 | 561,546 |
-| hds_dpd_update | 28,553 | 380,988 |
-| hds_dpd_regs (both bank copies) | 56,459 | 806,326 |
+| hds_dpd_apply | 16,970 | 212,577 |
+| hds_dpd_capture (with the three line macros) | 68,461 | 1,294,375 |
+| hds_dpd_accum (with the eight bin macros) | 7,607 | 561,568 |
+| hds_dpd_update | 28,595 | 381,571 |
+| hds_dpd_regs (both bank copies) | 56,512 | 807,253 |
 
-The predistorter's synthesis was run on this tree once, for the default build
-at the slow corner. Its phase build was not synthesized, and neither build has
-been laid out.
+The layout places the three line macros along the top edge of the core and
+the eight bin macros in two rows of four along the bottom edge, facing each
+other across a channel that holds the bin-sum logic. The ports sit on the
+side edges. The layout adds about 28,000 hold buffers, the clock tree and the
+split tie cells to the synthesized netlist.
 
 ## Verification
 
@@ -421,7 +446,8 @@ written from the specification without reading the RTL. The model's own
 self-test (`make model-check-dpd`, run by `make test`) checks its pass
 numbers against exact fractions in Python. A C model of the plant (branch
 gains that depend on the sent outphasing, the mirrored and linear variants,
-the receiver's gain and phase, seeded noise 50 dB down, 16-bit feedback) feeds
+the receiver's gain and phase, seeded noise 50 dB below its own output power, measured block by block,
+16-bit feedback) feeds
 the target tests, and a NumPy script computes the EVM and the
 adjacent-channel error from the dumped plant outputs and the limited input,
 independently of the models. The update pass and the bin sums have unit
@@ -444,12 +470,14 @@ segments. Cover tasks reach the events of both proofs.
 `make equiv` proves the routed netlist equal to the RTL in two checks, the
 synthesized netlist against the RTL and the routed netlist against the
 synthesized one, with the SRAM macros compared at their pins, for each
-block. `make gate` runs phase_matched on the separator's synthesized netlist
-and targets_7db on the engine's, with the kit's cell models, and starts each
-netlist from X to check that its control outputs (`s_axis_tready`,
-`fb_axis_tready`, `pready`, `pslverr`, `out_valid` and `irq` of the
-separator, `s_axis_tready`, `m_axis_tvalid`, `pready`, `pslverr` and `irq` of
-the engine) are known on every cycle after reset.
+block. `make gate` runs phase_matched on the separator's synthesized netlist,
+targets_7db on the engine's and offsets on the predistorter's, with the kit's
+cell and macro models, and starts each netlist from X to check that its
+control outputs (`s_axis_tready`, `fb_axis_tready`, `pready`, `pslverr`,
+`out_valid` and `irq` of the separator, `s_axis_tready`, `m_axis_tvalid`,
+`pready`, `pslverr` and `irq` of the engine, `fb_axis_tready`, `pready`,
+`pslverr`, `out_valid` and `irq` of the predistorter) are known on every
+cycle after reset.
 
 ## Known issues
 
@@ -477,8 +505,8 @@ the engine) are known on every cycle after reset.
 - The routed netlist is proved equal to the RTL through the synthesized
   netlist. A single check of the routed netlist against the RTL ended without
   an answer after 25 minutes, because the layout renames the registers.
-- The phase-only build and the engine's single-stage build are synthesized
-  and timed but not laid out.
+- The separator's phase-only build, the engine's single-stage build and the
+  predistorter's phase build are synthesized and timed but not laid out.
 - The engine's output stays within 4 LSB and 1 LSB RMS of the
   double-precision model on the test waveform, but the bound is not general.
   The errors of overlapping correction scalars add on a slot, and an input
@@ -497,11 +525,6 @@ the engine) are known on every cycle after reset.
 - A shadow register of the engine read while its bank is closed returns the
   old set, as in the separator, so a read-modify-write then writes back old
   values (architecture review, ER-2).
-- The predistorter has not been laid out, and it has no equivalence check or
-  netlist run. Only its default build is synthesized and timed. Its
-  thinnest margin at synthesis is the APB read path from `paddr` to the read
-  data register, which meets the clock by 0.09 ns in the estimate of the
-  layout.
 - The predistorter's bank proof runs with two entries per table. The front end
   of the proof did not finish elaborating the 64-entry tables within 15
   minutes, so the shipped size is not proved. The bin-sum proof runs at four
@@ -517,11 +540,14 @@ the engine) are known on every cycle after reset.
   masks ARMED, BUSY and STATE while the pass runs, because the edge at which a
   pass arms is not visible at the ports. Each is checked once the pass has
   ended.
-- The predistorter's plant scales its noise to a nominal output power, which
-  on the plant with outphasing-dependent gains lies about 1.8 dB above the
-  plant's output, so the feedback's signal-to-noise ratio there is about
-  48 dB rather than 50 dB.
-- The predistorter's chain bench lists the predistorter's files itself rather
-  than its file lists, because the shared packages would otherwise be read
-  twice, so a file added to `rtl/hds_dpd.f` or `rtl/dpd_sva.f` must be added
-  to `dv/dpd/chain.f` too.
+- The predistorter's gain inverse never has a shift above 34 (its arithmetic
+  section "Gain inverse" gives the bound), so the limit of the shift at 47 in
+  the update unit and the zero that the capture unit gives for a shift of 35
+  or more are kept but never reached, and no test covers them.
+- Under Verilator the line coverage of the capture unit's shift-and-clamp
+  function counts its arms as unreached, although gain_steps and gain_floor
+  drive its product past both clamps (about 1,500 and 19,000 times on the I
+  rail in a run of each with a counter added to a copy of the unit). The
+  counts in the function's own lines are not reliable there.
+- The predistorter's worst hold slack at the fast corner is +0.07 ns, positive
+  but below the 0.2 ns margin that the layout aims for.
