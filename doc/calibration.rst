@@ -408,10 +408,11 @@ Accuracy
 ~~~~~~~~
 
 The reported values are compared with the double-precision solution of the
-same block sums. For a block with det >= 2^-4 r11 r22 and Q >= 0.9, the
-table below gives the largest difference. With a smaller det the error of the
-magnitudes and angles grows in proportion to r11 r22 / det, and a poor fit
-has less precise gains because its correlations are small beside Eyy.
+same block sums. For a block with det >= 2^-4 r11 r22, Q >= 0.9 and neither
+abs(G1) / abs(G2) nor abs(G2) / abs(G1) below 1/8, the table below gives the
+largest difference. With a smaller det the error of the magnitudes and angles
+grows in proportion to r11 r22 / det, and a poor fit has less precise gains
+because its correlations are small beside Eyy.
 
 =====================================  ==============================
 Result                                 Largest difference
@@ -576,8 +577,8 @@ enable low                    no pair is accumulated, beats are discarded, the s
 delay changes at edge B       a restart with the new delay, and a solve in progress is abandoned
                               without an outcome, while an update already offered stays offered
                               (see the blocks section for a block that ends just before)
-step, min_quality, nominal    read by the solver, so they are changed only while calibration is
-                              disabled or between solves
+step, min_quality, nominal    read by the solver, and the Registers section (Calibration settings)
+                              gives when they can be written
 rst_n low                     accumulators, counts, state, results, sums and events cleared
 ============================  =====================================================================
 

@@ -109,8 +109,12 @@ NR-2    low       Full-scale references and feedback of 2 LSB      The energy te
                   Q = 0.96 is refused for energy.
 NR-3    low       Gain 2 at 1/64 of gain 1, or reference 2 at      None. The two references of the block are its    known issues in the README
                   1/16 of reference 1. The divider and the         own branch outputs, of equal constant
-                  16-bit magnitude leave the weaker angle 5 to 8   amplitude, and the stated branch mismatch is
-                  LSB off, past the accuracy table.                1 dB, so neither case arises in the block.
+                  16-bit magnitude leave the weaker angle 8 to 17  amplitude, so the reference case does not
+                  LSB off, past the accuracy table.                arise in the block. A plant with a weak branch
+                                                                   sets such gains, and the accuracy table is
+                                                                   stated down to a gain ratio of 1/8. The
+                                                                   requirements need accuracy only through the
+                                                                   convergence target at up to 1 dB of mismatch.
 ======  ========  ===============================================  ===============================================  ====================================
 
 Review of the crest-factor reduction engine

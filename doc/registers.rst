@@ -121,7 +121,8 @@ the interrupt.
 =====  ============  ============================================================
 Bits   Field         Set by
 =====  ============  ============================================================
-0      UNDERFLOW     an input underflow cycle
+0      UNDERFLOW     an input underflow cycle, one edge after the edge that ends
+                     the cycle
 1      SATURATED     a valid slot whose gain stage saturated
 2      UPPER         a valid slot clamped at the upper envelope limit
 3      LOWER         a valid slot clamped at the lower envelope limit
@@ -177,8 +178,10 @@ Calibration settings
 ~~~~~~~~~~~~~~~~~~~~
 
 The calibration settings go to the calibration unit unchanged. Their fields
-are listed in the table below. They can be written at any time, and the
-calibration unit's section gives what a change does to a block in progress.
+are listed in the table below. DELAY can be written at any time, and the
+calibration section gives what a change does to a block in progress. STEP,
+QMIN and NOM are written only while calibration is disabled or between
+solves.
 
 ==========  =====  ======  =========  ======================================
 Register    Bits   Field   Reset      Format
