@@ -103,8 +103,8 @@
 #define HDS_CFR_PULSE_TAP_MASK          0x0000FFFFu  /* signed Q2.14 */
 #define HDS_CFR_PULSE_ONE               0x4000u
 
-/* Later stages at the previous threshold plus the rounding bound */
-#define HDS_CFR_ROUNDING_BOUND          2u
+/* Later stages at the previous threshold plus the bound rounded up to an LSB */
+#define HDS_CFR_ROUNDING_BOUND          3u
 
 /* ----------------------------------------------------------------------------
  * Timing, in clock cycles
