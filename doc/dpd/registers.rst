@@ -150,14 +150,18 @@ Bits   Field     Meaning
 =====  ========  ================================================================
 0      PTR       Index of the active copy
 1      CLOSED    The shadow is closed after a swap, a restart or a stop
-2      ARMED     A frame strobe swap is armed
-3      BUSY      The pass owns the shadow tables and is writing them
+2      ARMED     Software or a pass in strobe mode has armed a frame strobe swap
+3      BUSY      The pass owns the shadow tables and is writing them. It is set
+                 at the decision edge of a block whose pass runs and cleared at
+                 the edge at which the pass swaps or arms, or at edge r + 1 when
+                 a restart or a stop at edge r drops the pass
 6:4    STATE     0 off, 1 measuring block, 2 block for an update, 3 tests
                  pending, 4 pass, 5 update armed and waiting for the strobe
 =====  ========  ================================================================
 
 STATE is given for information. It follows the adaptation cycle within 8
-edges of each event, and software must not time anything by it.
+edges of each event and can show any code in those 8 edges. Software must not
+time anything by it.
 
 Counters and results
 --------------------
@@ -323,6 +327,7 @@ Strobe while the pass writes the shadow             MISSED, stays armed
 Strobe in strobe mode while no update waits         the swap publishes the shadow and, if adaptation
                                                     is active, restarts it
 End-of-pass swap and a strobe at one edge           one swap, the pass's, armed cleared
+Strobe at the edge at which a pass arms             the strobe does not see that arm
 Shadow table write while adaptation is active       ``pslverr``, no effect; held first while the
                                                     shadow is closed
 Pass's swap or arm at the edge of a restart, a      dropped with the pass
@@ -334,6 +339,7 @@ APB write held until the reload                     lands at edge s + 5, or s + 
                                                     restarts adaptation
 DISARM while the pass's update waits                the update is dropped, the shadow reloads, the
                                                     next block starts after that edge
+DISARM at the edge at which a pass arms             clears only an earlier arm, the pass's arm stands
 DELAY write that changes D in mid-block             restart at that edge
 DELAY write of the same D                           nothing
 CTRL write that stops adaptation in mid-pass        the pass is dropped, the shadow reloads
