@@ -304,20 +304,22 @@ The predistorter's targets are measured on the outphased test waveform
 (`dv/tests/cases/dpd_phases_long_seed1.hex`, written by its generator from the
 seeded OFDM-like 64-QAM waveform at 12 dB below full scale, limited 7 dB above
 its RMS, with a2 1 dB below a1 and a1 + a2 0.5 dB above the limit) and the
-plant model of the tests: branch gains that depend on the sent outphasing
-(0.5 and 0.3 dB of amplitude, 10, −8 and 4 degrees of phase), feedback through
-a gain of 0.7 at 1.1 rad with seeded Gaussian noise 50 dB below the plant's
-own output power and 16-bit quantization, a feedback
-delay drawn from the seed (122 cycles for seed 1) with DELAY.D set to it, and
-the default settings. EVM is taken after the best complex gain, and the
-adjacent-channel error is the worse of the two adjacent 20 MHz channels
-against the channel power, each over the samples that one update's tables
-corrected. The plant measures the output power over each block of 16,384
-presented samples and sets the noise of the next block from it (in the first
-block, from the samples so far), so the noise follows the output as the
-tables converge. Every target run measures its feedback SNR against the
+plant model of the tests. Branch k, sent at phase θ_k, leaves the plant as a_k
+(1 − m_k cos²(Δ/2)) exp(j(θ_k + P_k sin²(Δ/2) + S_k sin Δ)), where Δ = θ1 − θ2
+is the outphasing that was sent, with m1 = 0.056, m2 = 0.034, P1 = 10°, P2 =
+−8°, S1 = 0 and S2 = 4° (0.5 and 0.3 dB of amplitude, 10, −8 and 4 degrees of
+phase). The plant's output is fed back through a gain of 0.7 at 1.1 rad, with
+seeded Gaussian noise 50 dB below its own power, 16-bit quantization and a
+feedback delay drawn from the seed (122 cycles for seed 1). DELAY.D is set to
+that delay, and the other settings are the defaults. EVM is taken after the
+best complex gain, and the adjacent-channel error is the worse of the two
+adjacent 20 MHz channels against the channel power, each over the samples that
+one update's tables corrected. The plant measures the output power over each
+block of 16,384 presented samples and sets the noise of the next block from it
+(in the first block, from the samples so far), so the noise follows the output
+as the tables converge. Every target run measures its feedback SNR against the
 noise-free output and fails outside 50 ± 0.2 dB. The runs measured 49.93 to
-50.05 dB.
+50.05 dB. The figures below hold for that plant.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -435,20 +437,20 @@ The predistorter has a bench of its own (`dv/dpd/tb/`), class-based and
 constrained-random, which runs under the simulator and under Verilator, in
 both builds. Its scoreboard predicts every output cycle (`out_valid`, both
 phase words and the I/Q) from a bit-exact C model of the specification
-(`dv/dpd/model/`), and models the adaptation cycle itself: the record line
-and the pairing, fill and pointer rules, block opening and closing, the
-decision edge, passes, swaps, closures, restarts and held writes. The C model
-does the arithmetic of each pair, the block tests and the pass, and every
-table entry is compared bit for bit after every pass, through the outputs and
-by reading the whole bank back. A double-precision model bounds the
-corrected phase words and the Cartesian outputs. The models and the bench were
-written from the specification without reading the RTL. The model's own
-self-test (`make model-check-dpd`, run by `make test`) checks its pass
-numbers against exact fractions in Python. A C model of the plant (branch
-gains that depend on the sent outphasing, the mirrored and linear variants,
-the receiver's gain and phase, seeded noise 50 dB below its own output power, measured block by block,
-16-bit feedback) feeds
-the target tests, and a NumPy script computes the EVM and the
+(`dv/dpd/model/`), and models the adaptation cycle itself: the record line and
+the pairing, fill and pointer rules, block opening and closing, the decision
+edge, passes, swaps, closures, restarts and held writes. The C model does the
+arithmetic of each pair, the block tests and the pass, and every table entry
+is compared bit for bit after every pass, through the outputs and by reading
+the whole bank back. A double-precision model bounds the corrected phase words
+and the Cartesian outputs. The models and the bench were written from the
+specification without reading the RTL. The model's own self-test (`make
+model-check-dpd`, run by `make test`) checks its pass numbers against exact
+fractions in Python. A C model of the plant (the branch gains given under
+Measured results, their mirrored variant with P1, P2 and S2 negated and a
+linear one with m_k = P_k = S_k = 0, the receiver's gain and phase, seeded
+noise 50 dB below its own output power, measured block by block, and 16-bit
+feedback) feeds the target tests. A NumPy script computes the EVM and the
 adjacent-channel error from the dumped plant outputs and the limited input,
 independently of the models. The update pass and the bin sums have unit
 benches of their own (`dv/dpd/unit/`), the first against the bit-exact model,
@@ -485,13 +487,19 @@ cycle after reset.
   and the sequential CORDIC shifts x and y by a variable amount in front of its
   adds. Synthesis and the layout meet the clock on these paths.
 - The calibration section's accuracy table is not met when one gain or one
-  reference sum is far weaker than the other. With gain 2 at 1/64 of gain 1
-  the divider and the 16-bit magnitude leave gain2_angle about 5 LSB off, and
-  with reference 2 at 1/16 of reference 1 the angles are about 8 LSB off. The
-  table holds down to a ratio of 1/4 and is borderline at 1/8. The two
-  references of the block are its own branch outputs, of equal constant
-  amplitude, and the stated mismatch is 1 dB, so only the unit bench can
-  present such sums, and no regression line does (architecture review, NR-3).
+  reference sum is far weaker than the other. A plant with a weak branch
+  presents the first case at the ports, because the references are the block's
+  own outputs but the plant sets G1 and G2. Against a double-precision solve of
+  the same block sums, at 50 dB SNR and branch phase differences up to 10
+  degrees, with |G2|/|G1| or |G1|/|G2| at 1/16 the magnitude ratio was off by
+  up to 8.3e-4 relative (the table gives 2^-12 = 2.4e-4) and an angle by up to
+  2.2 LSB, and at 1/64 by 2.4e-2 and 16.9 LSB. At 1/4 and 1/8 the table held
+  (at 1/8, up to 2.4e-4 and 1.4 LSB). With reference 2 at 1/16 of reference 1
+  the angles are about 8 LSB off, and only the unit bench can present such
+  sums, because the two references are branch outputs of equal constant
+  amplitude. No regression line runs either case. The requirements need
+  accuracy only through the convergence target at up to 1 dB of mismatch, which
+  is met (architecture review, NR-3).
 - The clamp of the arcsine argument to 741,455 in hds_arg has not been reached
   by any test input.
 - The default arm of the solver's operation case is reached only from the
