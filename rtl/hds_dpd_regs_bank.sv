@@ -85,7 +85,7 @@ module hds_dpd_regs_bank
   // ==========================================================================
   logic flip_q;
   logic publish_q;
-  logic armed_q;
+  logic software_armed_q;
   logic pending_q;
   logic closed_q;
   logic scalars_changed;
@@ -120,7 +120,7 @@ module hds_dpd_regs_bank
 
   // A command landing at the strobe's edge counts, and ARM wins over DISARM
   always_comb begin
-    armed_seen = armed_q;
+    armed_seen = software_armed_q || pending_q;
     if (apb_bank_disarm) begin
       armed_seen = 1'b0;
     end
@@ -143,17 +143,19 @@ module hds_dpd_regs_bank
   assign swap = pass_swap || strobe_swap;
   assign publish = pass_swap || (strobe_swap && pending_q);
 
+  // Software's arm is kept apart from the pass's because a restart, stop or
+  // discard drops only the update of the pass
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      armed_q   <= 1'b0;
-      pending_q <= 1'b0;
-      flip_q    <= 1'b0;
-      publish_q <= 1'b0;
+      software_armed_q <= 1'b0;
+      pending_q        <= 1'b0;
+      flip_q           <= 1'b0;
+      publish_q        <= 1'b0;
     end else begin
-      armed_q   <= (armed_seen || pass_arm) && !swap && !(pending_q && halt);
-      pending_q <= (pending_q || pass_arm) && !swap && !halt;
-      flip_q    <= swap;
-      publish_q <= publish;
+      software_armed_q <= (apb_bank_arm || (software_armed_q && !apb_bank_disarm)) && !swap;
+      pending_q        <= (pending_q || pass_arm) && !swap && !halt;
+      flip_q           <= swap;
+      publish_q        <= publish;
     end
   end
 
@@ -341,7 +343,7 @@ module hds_dpd_regs_bank
   assign bank_apb_closed_next = closed_next;
   assign bank_apb_close       = close;
   assign bank_apb_reload      = reload;
-  assign bank_apb_armed       = armed_q;
+  assign bank_apb_armed       = software_armed_q || pending_q;
   assign bank_apb_swapped     = flip_q;
   assign bank_apb_missed      = missed;
   assign bank_apb_update      = flip_q && publish_q;

@@ -232,8 +232,8 @@ Restarts
 
 A restart discards the block in progress (also a complete one whose decision
 edge has not come), the pass in progress and any update that is armed and not
-yet swapped, clears h, and starts a measuring block. A
-swap that software armed stays armed.
+yet swapped, clears h, and starts a measuring block. A swap that software
+armed stays armed, even when a pass had also armed its update.
 The following events restart adaptation at the edge given:
 
 ===================================================  ==========================================

@@ -35,6 +35,7 @@ module hds_dpd_regs_checker
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                       adapt_q,
     input logic                                       armed,
+    input logic                                       swapped,
     input logic                                       closed,
     input logic                                       close,
     input logic                                       reload,
@@ -207,6 +208,8 @@ module hds_dpd_regs_checker
   logic       arm;
   logic       disarm;
   logic       armed_seen;
+  logic       software_seen_q;
+  logic       software_armed;
   logic       shadow_write;
   logic [2:0] status_clear;
   logic [2:0] status_set_events;
@@ -222,6 +225,19 @@ module hds_dpd_regs_checker
   assign shadow_write = access && pwrite && shadow_target;
 
   assign status_clear = (write_lands && (paddr == AddrStatus) && pstrb[0]) ? pwdata[2:0] : '0;
+
+  // Software arm from the CTRL writes. The swap of an edge shows as swapped
+  // only in the next cycle, so the arm is held as the edge saw it and the
+  // swap is applied after the flop.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      software_seen_q <= 1'b0;
+    end else begin
+      software_seen_q <= arm || (software_armed && !disarm);
+    end
+  end
+
+  assign software_armed = software_seen_q && !swapped;
 
   // Flags whose event is an input of this edge
   always_comb begin
@@ -573,6 +589,19 @@ module hds_dpd_regs_checker
     $error;
   end
 
+  // A restart, stop or discard drops only the update of the pass
+  a_halt_keeps_software_arm :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (regs_adapt_ctrl.restart || regs_adapt_ctrl.discarded || ($past(
+      rst_n
+  ) && $fell(
+      active
+  ))) && software_armed |-> armed)
+  else begin
+    hds_sva_pkg::failed();
+    $error;
+  end
+
   a_disarm_at_strobe :
   assert property (@(posedge clk) disable iff (!rst_n)
       frame_strobe && disarm && !arm && !(Adapt && update_regs_req.swap) |=> !status_q[
@@ -747,6 +776,12 @@ module hds_dpd_regs_checker
 
   c_restart :
   cover property (@(posedge clk) disable iff (!rst_n) regs_adapt_ctrl.restart);
+
+  c_halt_meets_both_arms :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      software_armed && (state == StateWait) ##1 (regs_adapt_ctrl.restart || $fell(
+      active
+  )));
 
   c_published :
   cover property (@(posedge clk) disable iff (!rst_n) regs_adapt_ctrl.published);
