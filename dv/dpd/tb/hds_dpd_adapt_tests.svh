@@ -236,6 +236,147 @@ class hds_dpd_restart_test extends hds_dpd_adapt_test;
 endclass
 
 // ----------------------------------------------------------------------------
+// arm_restart: software's arm, written before the update block, during the
+// pass or while the pass's update waits, kept over a restart or a stop that
+// drops the update, and taken by the next frame strobe
+// ----------------------------------------------------------------------------
+class hds_dpd_arm_restart_test extends hds_dpd_adapt_test;
+  int unsigned delay;
+
+  function new();
+    super.new("arm_restart");
+  endfunction
+
+  virtual task run();
+    start();
+    env.set_ctrl(1'b1);
+    delay = 18;
+    traffic_with_plant(PlantHarsh, delay);
+    env.start_adaptation(1'b1);
+
+    // The model finds the end of a pass in strobe mode without irq, so
+    // SWAPPED is left set for the reads after each strobe
+    env.sweep_swapped = 1'b0;
+    env.write(RegIntEn, 32'((1 << StSwapped) | (1 << StMissed)));
+
+    // Software's arm with no update waiting
+    wait_state(StMeasure, 100);
+    env.wait_cycles($urandom_range(1000, 200));
+    env.arm();
+    env.wait_cycles($urandom_range(60, 10));
+    begin
+      int unsigned kept = env.cov.counts[CovArmKept];
+      halt(1'b1);
+      check(env.cov.counts[CovArmKept] == kept, "the restart met an update that waited");
+    end
+    strobe_after_reload(1'b1);
+
+    for (int when = 0; when < 3; when++) begin
+      arm_case(when, 1'b1);
+      arm_case(when, 1'b0);
+    end
+    env.read_status();
+  endtask
+
+  // ARM at the given point of the cycle, then a restart or a stop while the
+  // pass's update waits
+  task arm_case(int when, bit restart);
+    bit [31:0]   data;
+    int unsigned kept = env.cov.counts[CovArmKept];
+    string       names[3] = '{"before the update block", "during the pass",
+                              "while the update waits"};
+    note($sformatf("ARM %s, then a %s", names[when], restart ? "restart" : "stop"));
+    case (when)
+      0: begin
+        wait_state(StMeasure, 100);
+        env.wait_cycles($urandom_range(2000, 100));
+        check(env.regs.state == StMeasure, "the ARM did not fall in the measuring block");
+        env.arm();
+      end
+      1: begin
+        // BUSY read after the ARM shows that the pass had not armed yet
+        wait_state(StPass, 30_000);
+        env.wait_cycles($urandom_range(200, 20));
+        env.arm();
+        env.read(RegBankStatus, data);
+        check(data[BankBusy], "the ARM did not fall in the pass");
+      end
+      default: begin
+        wait_state(StWait, 40_000);
+        env.wait_cycles($urandom_range(100, 10));
+        env.read(RegBankStatus, data);
+        env.arm();
+      end
+    endcase
+
+    // The update waits with both arms, and the shadow holds it
+    wait_state(StWait, 40_000);
+    env.wait_cycles($urandom_range(100, 10));
+    env.read(RegBankStatus, data);
+    env.settle();
+    check(env.regs.software_armed && env.regs.pass_armed,
+          "the update does not wait with both arms before the restart or stop");
+    env.read_bank();
+
+    halt(restart);
+    check(env.cov.counts[CovArmKept] == kept + 1, "the restart or stop dropped no waiting update");
+    strobe_after_reload(restart);
+    if (!restart) env.set_ctrl(1'b1, 1'b1, 1'b1);
+  endtask
+
+  // A DELAY write that changes d, or a CTRL write that clears ADAPT, and a
+  // read of the bank state at once
+  task halt(bit restart);
+    bit [31:0] data;
+    if (restart) begin
+      delay = delay == 18 ? 19 : 18;
+      env.write(RegDelay, 32'(delay));
+      env.fb.set_mode(FbPlantOut, delay);
+    end else begin
+      env.set_ctrl(1'b1, 1'b0, 1'b1);
+    end
+    env.read(RegBankStatus, data);
+    env.settle();
+    check(env.regs.software_armed && !env.regs.pass_armed,
+          "software's arm is not the only arm after the restart or stop");
+    check(env.regs.state == (restart ? StMeasure : StOff),
+          $sformatf("state %0d after the restart or stop", env.regs.state));
+  endtask
+
+  // A strobe once the shadow has reloaded swaps the bank; after a stop a
+  // shadow table edit goes with it
+  task strobe_after_reload(bit active);
+    bit [31:0]   data;
+    int unsigned swaps;
+    int unsigned restarts;
+    bit          ptr;
+    env.wait_open();
+    if (!active) begin
+      env.write(RegT1Shadow + 12'(4 * $urandom_range(63)), 32'($urandom_range(8192)) - 32'd4096);
+    end
+    env.wait_cycles($urandom_range(20, 1));
+    env.settle();
+    swaps    = env.regs.swaps;
+    restarts = env.regs.restarts;
+    ptr      = env.regs.ptr;
+    env.strobe.pulse();
+    env.read(RegStatus, data);
+    env.read(RegBankStatus, data);
+    env.wait_cycles(Lookahead + 2);
+    env.settle();
+    check(env.regs.swaps == swaps + 1 && env.regs.ptr != ptr,
+          "the strobe after the reload did not swap the bank");
+    check(env.regs.status[StSwapped] && !env.regs.status[StMissed],
+          "the strobe after the reload did not set SWAPPED alone");
+    check(env.regs.restarts == restarts + (active ? 1 : 0),
+          active ? "the swap did not restart adaptation" : "the swap restarted adaptation");
+    env.write(RegStatus, 32'(1 << StSwapped));
+    env.wait_open();
+    env.read_bank();
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
 // reset_mid_pass and reset between blocks: the next pass from the reset set
 // ----------------------------------------------------------------------------
 class hds_dpd_reset_mid_pass_test extends hds_dpd_adapt_test;

@@ -30,6 +30,7 @@ typedef enum int {
   CovResetMidPass,
   CovApbFirstCycle,     // APB setup phase in the first cycle after reset
   CovSampleFirstCycle,  // valid sample in the first cycle after reset
+  CovArmKept,           // software's arm kept over a restart or stop
   CovEventKinds
 } hds_dpd_cov_event_e;
 

@@ -66,7 +66,8 @@ class hds_dpd_reg_model;
   bit [15:0]       o2[2];
   bit              closed;
   longint unsigned reload_edge;
-  bit              armed;
+  bit              software_armed;  // CTRL.ARM, kept over restarts and stops
+  bit              pass_armed;      // a pass in strobe mode, dropped with the pass
 
   // Swap decided at s: pointer and SWAPPED at s + 1
   bit              swap_pending;
@@ -179,7 +180,8 @@ class hds_dpd_reg_model;
     end
     closed        = 1'b0;
     reload_edge   = 0;
-    armed         = 1'b0;
+    software_armed = 1'b0;
+    pass_armed    = 1'b0;
     swap_pending  = 1'b0;
     enable        = 1'b0;
     adapt         = 1'b0;
@@ -217,6 +219,10 @@ class hds_dpd_reg_model;
 
   function bit active();
     return enable && adapt;
+  endfunction
+
+  function bit armed();
+    return software_armed || pass_armed;
   endfunction
 
   function bit [15:0] scalar(int index, bit copy);
@@ -272,7 +278,7 @@ class hds_dpd_reg_model;
   endfunction
 
   function bit [31:0] bank_status();
-    return {25'h0, 3'(state), busy, armed, closed, ptr};
+    return {25'h0, 3'(state), busy, armed(), closed, ptr};
   endfunction
 
   // Register contents now, with the bits whose edge is left open
@@ -387,7 +393,7 @@ class hds_dpd_reg_model;
           enable    = wdata[0];
           adapt     = cfg.adapt ? wdata[1] : 1'b0;
           swap_mode = wdata[2];
-          if (wdata[4]) armed = 1'b1;
+          if (wdata[4]) software_armed = 1'b1;
           else if (wdata[5]) begin
             if (state == StWait) begin
               // The waiting update is dropped and the next block starts now
@@ -395,7 +401,8 @@ class hds_dpd_reg_model;
               close(edge_index);
               open_block(edge_index, 1'b0, 1'b0, edge_index);
             end
-            armed = 1'b0;
+            software_armed = 1'b0;
+            pass_armed     = 1'b0;
           end
         end
         if (!was_active && active()) begin
@@ -461,17 +468,23 @@ class hds_dpd_reg_model;
     set_state(measure ? StMeasure : StCollect, edge_index);
   endfunction
 
+  // A restart or stop drops the pass's arm, and software's arm stays
+  local function void drop_pass_arm();
+    if (pass_armed && software_armed) cov.event_seen(CovArmKept);
+    pass_armed = 1'b0;
+  endfunction
+
   function void restart(longint unsigned edge_index);
     hds_log::info($sformatf("model: restart at edge %0d", edge_index));
     restarts++;
-    if (state == StWait) armed = 1'b0;
+    drop_pass_arm();
     hds_dpd_model_restart(model);
     close(edge_index);
     open_block(edge_index, 1'b1, 1'b1, edge_index);
   endfunction
 
   function void stop(longint unsigned edge_index);
-    if (state == StWait) armed = 1'b0;
+    drop_pass_arm();
     busy = 1'b0;
     close(edge_index);
     set_state(StOff, edge_index);
@@ -484,7 +497,8 @@ class hds_dpd_reg_model;
     swap_pending   = 1'b1;
     swap_ptr_edge  = edge_index + 1;
     swap_publish   = publish;
-    armed          = 1'b0;
+    software_armed = 1'b0;
+    pass_armed     = 1'b0;
     last_swap_edge = edge_index;
     close(edge_index);
   endfunction
@@ -517,6 +531,7 @@ class hds_dpd_reg_model;
     bit              completing;
     bit              continuing;
     bit              pass_swap;
+    bit              pass_arm;
     bit              strobe_swap;
     bit              irq_known;
     bit [31:0]       mask;
@@ -546,14 +561,16 @@ class hds_dpd_reg_model;
     // Block tests and the pass
     if (state == StDecide && n == decision_edge) decide(n);
     pass_swap = 1'b0;
+    pass_arm  = 1'b0;
     if (state == StPass) begin
       bit rises = window.irq_after(n + 1, irq_known) && !irq;
       if (!swap_mode && rises) begin
         pass_end(n);
         pass_swap = 1'b1;
       end else if (swap_mode && cycle.frame_strobe && rises) begin
+        // The strobe swapped, so the pass had armed before this edge
         pass_end(n);
-        armed = 1'b1;
+        pass_armed = 1'b1;
         set_state(StWait, n);
         pre_busy = 1'b0;
       end else if (n >= pass_deadline) begin
@@ -564,8 +581,7 @@ class hds_dpd_reg_model;
           pass_swap = 1'b1;
         end else begin
           pass_end(n);
-          armed = 1'b1;
-          set_state(StWait, n);
+          pass_arm = 1'b1;
         end
       end
     end
@@ -586,7 +602,7 @@ class hds_dpd_reg_model;
       swap(n, 1'b1);
       open_edge = '1;
       set_state(StCollect, n);
-    end else if (cycle.frame_strobe && armed) begin
+    end else if (cycle.frame_strobe && armed()) begin
       if (!pre_closed && !pre_busy && !swap_pending) begin
         cov.event_seen(state == StWait ? CovSwapStrobeUpdate : CovSwapStrobe);
         strobe_swap = 1'b1;
@@ -596,6 +612,13 @@ class hds_dpd_reg_model;
         status[StMissed] = 1'b1;
         missed++;
       end
+    end
+
+    // The pass's arm comes after this edge's DISARM and strobe, and a
+    // restart or stop at this edge drops it with the pass
+    if (pass_arm && state == StPass) begin
+      pass_armed = 1'b1;
+      set_state(StWait, n);
     end
 
     // Pointer change of a swap decided at the edge before

@@ -85,6 +85,10 @@ package hds_dpd_tests_pkg;
         hds_dpd_restart_test test = new("restart_mid_pass", 1'b1);
         return test;
       end
+      "arm_restart": begin
+        hds_dpd_arm_restart_test test = new();
+        return test;
+      end
       "block_lengths": begin
         hds_dpd_block_lengths_test test = new();
         return test;
