@@ -238,7 +238,7 @@ endclass
 // ----------------------------------------------------------------------------
 // arm_restart: software's arm, written before the update block, during the
 // pass or while the pass's update waits, kept over a restart or a stop that
-// drops the update, and taken by the next frame strobe
+// drops the update or the pass, and taken by the next frame strobe
 // ----------------------------------------------------------------------------
 class hds_dpd_arm_restart_test extends hds_dpd_adapt_test;
   int unsigned delay;
@@ -275,6 +275,8 @@ class hds_dpd_arm_restart_test extends hds_dpd_adapt_test;
       arm_case(when, 1'b1);
       arm_case(when, 1'b0);
     end
+    pass_case(1'b1);
+    pass_case(1'b0);
     env.read_status();
   endtask
 
@@ -341,6 +343,75 @@ class hds_dpd_arm_restart_test extends hds_dpd_adapt_test;
           "software's arm is not the only arm after the restart or stop");
     check(env.regs.state == (restart ? StMeasure : StOff),
           $sformatf("state %0d after the restart or stop", env.regs.state));
+  endtask
+
+  // ARM while a pass runs, then a restart or a stop that drops the pass. With
+  // SWAP_MODE clear the model sees the end of the pass on irq, so BUSY after
+  // the halt is compared exactly.
+  task pass_case(bit restart);
+    note($sformatf("ARM during the pass, then a %s in the pass", restart ? "restart" : "stop"));
+    env.set_ctrl(1'b1, 1'b1);
+    wait_state(StPass, 30_000);
+    env.wait_cycles($urandom_range(200, 20));
+    env.arm();
+    env.settle();
+    check(env.regs.state == StPass && env.regs.busy && env.regs.software_armed,
+          "the ARM did not fall in the pass");
+    halt_in_pass(restart);
+    strobe_after_reload(restart);
+  endtask
+
+  // The halt's write and a BANK_STATUS read whose setup phase follows its
+  // completing edge r, then a read of the contents after r + 2. BUSY stays
+  // high after r and falls at r + 1.
+  task halt_in_pass(bit restart);
+    bit [31:0]       data;
+    longint unsigned halt_edge;
+    longint unsigned read_edge;
+    env.poll = 1'b0;
+    if (restart) begin
+      delay = delay == 18 ? 19 : 18;
+      env.write(RegDelay, 32'(delay));
+      env.fb.set_mode(FbPlantOut, delay);
+    end else begin
+      env.set_ctrl(1'b1, 1'b0);
+    end
+    halt_edge = env.apb.last_done_edge;
+    env.read(RegBankStatus, data);
+    read_edge = env.apb.last_done_edge;
+    env.read(RegBankStatus, data);
+    check(read_edge == halt_edge + 2,
+          $sformatf("the read after the halt at edge %0d completed at edge %0d", halt_edge,
+                    read_edge));
+    env.wait_cycles(Lookahead + 4);
+    env.settle();
+    bank_read_expected(halt_edge + 1, 1'b1);
+    bank_read_expected(halt_edge + 3, 1'b0);
+    env.poll = 1'b1;
+    check(env.regs.software_armed && !env.regs.pass_armed,
+          "software's arm is not the only arm after the restart or stop");
+    check(env.regs.state == (restart ? StMeasure : StOff),
+          $sformatf("state %0d after the restart or stop", env.regs.state));
+  endtask
+
+  // The model's value for a compared BANK_STATUS read of the contents held
+  // before the given edge: CLOSED and ARMED set, BUSY as given, none masked
+  task bank_read_expected(longint unsigned content_edge, bit busy);
+    bit [31:0] bits = (1 << BankClosed) | (1 << BankArmed) | (1 << BankBusy);
+    bit [31:0] value = (1 << BankClosed) | (1 << BankArmed) | (32'(busy) << BankBusy);
+    bit        found = 1'b0;
+    foreach (env.regs.bank_reads[index]) begin
+      hds_dpd_read_check read = env.regs.bank_reads[index];
+      if (read.content_edge == content_edge) begin
+        found = 1'b1;
+        check((read.mask & bits) == bits && (read.expected & bits) == value,
+              $sformatf({"BANK_STATUS of the contents before edge %0d: model 0x%08h under ",
+                         "mask 0x%08h, expected CLOSED 1, ARMED 1, BUSY %0d"}, content_edge,
+                        read.expected, read.mask, busy));
+      end
+    end
+    check(found, $sformatf("no BANK_STATUS read of the contents before edge %0d was compared",
+                           content_edge));
   endtask
 
   // A strobe once the shadow has reloaded swaps the bank; after a stop a

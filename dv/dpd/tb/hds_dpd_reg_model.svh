@@ -129,9 +129,14 @@ class hds_dpd_reg_model;
   int              pass_clamped;
   longint unsigned pass_deadline;
   bit              busy;
+  bit              busy_falling;      // a restart or stop dropped the pass
+  longint unsigned busy_fall_edge;
+  bit              busy_unseen;       // the dropped pass may have armed before
+  bit              pass_unseen;       // strobe mode held before this edge's write
   longint unsigned state_changes[$];
   int unsigned     state_late[$];     // edges by which the field may follow
   int unsigned     late_state_reads;
+  hds_dpd_read_check bank_reads[$];   // last BANK_STATUS reads compared
   hds_dpd_record   records[longint unsigned];
 
   // Statistics for the log and the tests
@@ -211,8 +216,11 @@ class hds_dpd_reg_model;
     state         = StOff;
     measuring     = 1'b0;
     busy          = 1'b0;
+    busy_falling  = 1'b0;
+    busy_unseen   = 1'b0;
     pair_count    = 0;
     reads.delete();
+    bank_reads.delete();
     records.delete();
     hds_dpd_model_restart(model);
   endfunction
@@ -305,6 +313,7 @@ class hds_dpd_reg_model;
           mask[BankBusy]  = 1'b0;
           mask &= ~BankStateMask;
         end
+        if (busy_falling && busy_unseen) mask[BankBusy] = 1'b0;
         return bank_status();
       end
       RegDelay:       return {24'h0, delay};
@@ -463,7 +472,6 @@ class hds_dpd_reg_model;
     record_edge = after_restart ? first_record : 0;
     pair_count  = 0;
     block_pairs = 1 << block_log2;
-    busy        = 1'b0;
     if (!after_restart) hds_dpd_model_block(model);
     set_state(measure ? StMeasure : StCollect, edge_index);
   endfunction
@@ -474,10 +482,21 @@ class hds_dpd_reg_model;
     pass_armed = 1'b0;
   endfunction
 
+  // BUSY of a dropped pass falls at the edge after the restart or stop. The
+  // model cannot see the end of a pass in strobe mode, so BUSY is open then,
+  // because that pass may have armed and cleared it already.
+  local function void drop_busy(longint unsigned edge_index);
+    if (!busy) return;
+    busy_falling   = 1'b1;
+    busy_fall_edge = edge_index + 1;
+    busy_unseen    = pass_unseen;
+  endfunction
+
   function void restart(longint unsigned edge_index);
     hds_log::info($sformatf("model: restart at edge %0d", edge_index));
     restarts++;
     drop_pass_arm();
+    drop_busy(edge_index);
     hds_dpd_model_restart(model);
     close(edge_index);
     open_block(edge_index, 1'b1, 1'b1, edge_index);
@@ -485,7 +504,7 @@ class hds_dpd_reg_model;
 
   function void stop(longint unsigned edge_index);
     drop_pass_arm();
-    busy = 1'b0;
+    drop_busy(edge_index);
     close(edge_index);
     set_state(StOff, edge_index);
   endfunction
@@ -555,6 +574,14 @@ class hds_dpd_reg_model;
       resp_error = access_error(cycle.pwrite, cycle.paddr, cycle.pwdata, cycle.pstrb);
     end
 
+    // BUSY of a pass dropped at edge r is high in the cycle that ends at r + 1,
+    // so pre_busy keeps it for a strobe at r + 1, which finds the shadow
+    // closed by the restart or stop as well
+    if (busy_falling && n >= busy_fall_edge) begin
+      busy         = 1'b0;
+      busy_falling = 1'b0;
+    end
+
     // Pairing at this edge, with the settings held before it
     if (was_active && (state == StMeasure || state == StCollect)) pair(cycle);
 
@@ -587,6 +614,7 @@ class hds_dpd_reg_model;
     end
 
     // APB write that completes here comes first for the strobe
+    pass_unseen = swap_mode;
     if (completing) begin
       if (cycle.pwrite) apb_writes++;
       else apb_reads++;
@@ -792,6 +820,10 @@ class hds_dpd_reg_model;
     while (reads.size() > 0 && reads[0].content_edge + 3 <= n) begin
       hds_dpd_read_check check = reads.pop_front();
       bit [31:0] mask = check.mask;
+      if (check.addr == RegBankStatus) begin
+        bank_reads.push_back(check);
+        if (bank_reads.size() > 8) void'(bank_reads.pop_front());
+      end
       if (check.addr == RegBankStatus &&
           (check.seen & BankStateMask) != (check.expected & BankStateMask)) begin
         foreach (state_changes[index]) begin
