@@ -342,14 +342,14 @@ noise-free output and fails outside 50 ± 0.2 dB. The runs measured 49.93 to
 | Cover points of the test plan with a hit | all | 46 of 46 | `make coverage` |
 | Mutants caught | at least two per unit, at most two waived | 24 rows: 21 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | Gain inverse at the ends of its shift range, feedback scaled by 8, by 1/64 and mostly noise | every output, flag, counter and table entry equal to the model | sh from 0 (limited) to 33, the largest that the ports allow, error rails saturated about 14,000 times in gain_steps and 35,000 in gain_floor, all equal to the model | `make test` (gain_steps, gain_floor, gain_ceiling) |
-| Synthesis, default build: cells, area (cells and the eleven SRAM macros) | | 190,730 cells, 3.51 mm² | `make synth` (synth-dpd-default) |
+| Synthesis, default build: cells, area (cells and the eleven SRAM macros) | | 190,684 cells, 3.51 mm² | `make synth` (synth-dpd-default) |
 | Synthesis, phase build: cells, area | | 63,081 cells, 0.90 mm² | `make synth` (synth-dpd-phase) |
-| Worst setup slack at 80 MHz, slow corner, synthesis estimate of the layout, default and phase build | not negative | +0.03 ns and +0.12 ns (APB read path into the read data register) | `make synth` |
-| Worst setup slack of the netlist before any repair (ideal clock, wires by fan-out), default and phase build | | +0.93 ns and +1.97 ns (APB read path) | `make synth` |
-| Layout: cells (without fill), area of cells and macros | | 234,638 cells, 4.01 mm² | `make pnr` (pnr-dpd) |
-| Layout: core area, utilization | | 7.79 mm², 51.5 % | `make pnr` (pnr-dpd) |
-| Worst setup slack, slow corner (1.08 V) and fast corner (1.32 V) | not negative | +1.22 ns and +5.58 ns | `make pnr` (pnr-dpd) |
-| Worst hold slack, slow and fast corner | not negative | +0.46 ns and +0.07 ns | `make pnr` (pnr-dpd) |
+| Worst setup slack at 80 MHz, slow corner, synthesis estimate of the layout, default and phase build | not negative | +0.28 ns (the update pass's operand register) and +0.12 ns (APB read path into the read data register) | `make synth` |
+| Worst setup slack of the netlist before any repair (ideal clock, wires by fan-out), default and phase build | | +0.62 ns (the update pass's divider into its register file) and +1.97 ns (APB read path) | `make synth` |
+| Layout: cells (without fill), area of cells and macros | | 238,627 cells, 4.03 mm² | `make pnr` (pnr-dpd) |
+| Layout: core area, utilization | | 7.79 mm², 51.7 % | `make pnr` (pnr-dpd) |
+| Worst setup slack, slow corner (1.08 V) and fast corner (1.32 V) | not negative | +1.28 ns and +5.49 ns | `make pnr` (pnr-dpd) |
+| Worst hold slack, slow and fast corner | not negative | +0.25 ns and +0.12 ns | `make pnr` (pnr-dpd) |
 | Router DRC violations, unrouted nets, ports without a minimum and a maximum delay | 0 | 0, 0, 0 | `make pnr` (pnr-dpd) |
 | Equivalence of the routed netlist and the RTL, eleven macros compared at their pins | proved | equivalent (both checks exit 0) | `make equiv` (equiv-dpd) |
 | offsets on the synthesized netlist with the kit's cell and macro models | pass | pass, 281,741 checks, every table entry equal to the model after each pass | `make gate` (gate-dpd-test) |
@@ -359,11 +359,11 @@ Area by unit from `make synth`, in the predistorter's default build:
 
 | Unit | Cells | Area (µm²) |
 |---|---|---|
-| hds_dpd_apply | 16,970 | 212,577 |
-| hds_dpd_capture (with the three line macros) | 68,461 | 1,294,375 |
-| hds_dpd_accum (with the eight bin macros) | 7,607 | 561,568 |
-| hds_dpd_update | 28,595 | 381,571 |
-| hds_dpd_regs (both bank copies) | 56,512 | 807,253 |
+| hds_dpd_apply | 17,004 | 212,714 |
+| hds_dpd_capture (with the three line macros) | 68,384 | 1,293,442 |
+| hds_dpd_accum (with the eight bin macros) | 7,583 | 561,372 |
+| hds_dpd_update | 28,708 | 381,242 |
+| hds_dpd_regs (both bank copies) | 56,408 | 805,403 |
 
 The layout places the three line macros along the top edge of the core and
 the eight bin macros in two rows of four along the bottom edge, facing each
@@ -543,11 +543,12 @@ cycle after reset.
 - The scoreboard of the predistorter's bench learns the edge of an end-of-pass
   swap from SWAPPED on `irq`, because the specification bounds the pass but
   does not fix its length. Adaptation tests therefore keep INT_EN at SWAPPED
-  alone. During a pass it does not check LIMITED, CLAMP_COUNT,
-  LAST_PASS.CLAMPED or shadow table reads to the edge, and in strobe mode it
-  masks ARMED, BUSY and STATE while the pass runs, because the edge at which a
-  pass arms is not visible at the ports. Each is checked once the pass has
-  ended.
+  alone (arm_restart adds MISSED, which only a strobe sets). During a pass it
+  does not check LIMITED, CLAMP_COUNT, LAST_PASS.CLAMPED or shadow table reads
+  to the edge. In strobe mode it masks ARMED, BUSY and STATE while the pass
+  runs, and BUSY in the one cycle after a restart or stop drops such a pass,
+  because the edge at which a pass arms is not visible at the ports. Each is
+  checked once the pass has ended.
 - The predistorter's gain inverse never has a shift above 34 (its arithmetic
   section "Gain inverse" gives the bound), so the limit of the shift at 47 in
   the update unit and the zero that the capture unit gives for a shift of 35
@@ -557,7 +558,7 @@ cycle after reset.
   drive its product past both clamps (about 1,500 and 19,000 times on the I
   rail in a run of each with a counter added to a copy of the unit). The
   counts in the function's own lines are not reliable there.
-- The predistorter's worst hold slack at the fast corner is +0.07 ns, positive
+- The predistorter's worst hold slack at the fast corner is +0.12 ns, positive
   but below the 0.2 ns margin that the layout aims for.
 - The layouts are checked by the router's own DRC only. The PDK's DRC and LVS
   decks have not been run on the GDS of any block.
