@@ -2,10 +2,11 @@
 # hds_dpd_regs.sby : predistorter bank, swaps, closure, reload and pass writes
 # ============================================================================
 
-# The harness names the unit's armed, pending, closure and transfer state and
-# ties it to the reference, so k-induction (smtbmc) closes the proof without
-# a bound. IC3 (abc pdr) on the ports alone proves each of the 32 outputs
-# apart, and after 10 minutes most of them were still open, so it is not used.
+# The harness names the unit's software arm, pending update, closure and
+# transfer state and ties it to the reference, so k-induction (smtbmc) closes
+# the proof without a bound. IC3 (abc pdr) on the ports alone proves each of
+# the 32 outputs apart, and after 10 minutes most of them were still open, so
+# it is not used.
 #
 # The tables are cut to two entries each, and the closure keeps its shipped
 # length of four edges. With the full 64-entry tables the front end was still

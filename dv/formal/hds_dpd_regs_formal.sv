@@ -23,7 +23,10 @@ module hds_dpd_regs_formal
 
   localparam int unsigned AgeWidth = $clog2(ClosureEdges + 3);
   localparam logic [AgeWidth-1:0] AgeLimit = AgeWidth'(ClosureEdges + 2);
+  localparam logic [ApbAddrWidth-1:0] CtrlAddr = 12'h010;
   localparam logic [ApbAddrWidth-1:0] StatusAddr = 12'h014;
+  localparam int unsigned ArmBit = 4;
+  localparam int unsigned DisarmBit = 5;
   localparam int unsigned SwappedFlag = 2;
   localparam int unsigned MissedFlag = 3;
 
@@ -223,6 +226,11 @@ module hds_dpd_regs_formal
   hds_dpd_scalars_t                  scalars_prev_q;
   logic                              pass_q;
   logic             [IndexWidth-1:0] pass_bin_q;
+  logic                              disarm_land;
+  logic                              disarm_q;
+  logic                              software_armed_prev_q;
+  logic                              pending_prev_q;
+  logic                              stopped;
 
   assign flip     = live && (regs_adapt_ctrl.ptr != ptr_prev_q);
   assign flip_age = flip ? '0 : (flip_age_q == AgeLimit) ? AgeLimit : flip_age_q + 1'b1;
@@ -236,21 +244,33 @@ module hds_dpd_regs_formal
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      swap_qq    <= 1'b0;
-      missed_q   <= 1'b0;
-      missed_qq  <= 1'b0;
-      wait_q     <= 1'b0;
-      flip_age_q <= AgeLimit;
-      pass_q     <= 1'b0;
+      swap_qq               <= 1'b0;
+      missed_q              <= 1'b0;
+      missed_qq             <= 1'b0;
+      wait_q                <= 1'b0;
+      flip_age_q            <= AgeLimit;
+      pass_q                <= 1'b0;
+      disarm_q              <= 1'b0;
+      software_armed_prev_q <= 1'b0;
+      pending_prev_q        <= 1'b0;
     end else begin
-      swap_qq    <= swap_q;
-      missed_q   <= missed_set;
-      missed_qq  <= missed_q;
-      wait_q     <= access && !pready;
-      flip_age_q <= flip_age;
-      pass_q     <= pass_land;
+      swap_qq               <= swap_q;
+      missed_q              <= missed_set;
+      missed_qq             <= missed_q;
+      wait_q                <= access && !pready;
+      flip_age_q            <= flip_age;
+      pass_q                <= pass_land;
+      disarm_q              <= disarm_land;
+      software_armed_prev_q <= u_regs.u_bank.software_armed_q;
+      pending_prev_q        <= u_regs.u_bank.pending_q;
     end
   end
+
+  // A CTRL write that disarms, seen on the bus
+  assign disarm_land = access && pready && pwrite && !pslverr && (paddr == CtrlAddr) &&
+      pstrb[0] && pwdata[DisarmBit] && !pwdata[ArmBit];
+
+  assign stopped = live && active_prev_q && !regs_adapt_ctrl.active;
 
   // ==========================================================================
   // Outputs against the reference
@@ -319,6 +339,17 @@ module hds_dpd_regs_formal
       assert (u_regs.scalars[0] == u_regs.scalars[1]);
     end
 
+    // A software arm is cleared only by a swap decision or by a DISARM that
+    // lands. A restart, a stop or a discard drops the pass's arm and leaves it.
+    if (live && software_armed_prev_q && !u_regs.u_bank.software_armed_q) begin
+      assert (swap_q || disarm_q);
+    end
+
+    // A discard is a DISARM, so nothing is armed after it
+    if (live && regs_adapt_ctrl.discarded) begin
+      assert (!u_regs.u_bank.software_armed_q && !u_regs.u_bank.pending_q);
+    end
+
     // A shadow write is held while the shadow is closed, and reads never wait
     if (rst_n && access && pwrite && shadow_target && closed_q) begin
       assert (!pready);
@@ -352,7 +383,7 @@ module hds_dpd_regs_formal
     if (rst_n) begin
       assert (u_regs.u_bank.flip_q == swap_q);
       assert (u_regs.u_bank.publish_q == u_reference.publish_q);
-      assert (u_regs.u_bank.armed_q == armed_q);
+      assert (u_regs.u_bank.software_armed_q == u_reference.software_armed_q);
       assert (u_regs.u_bank.pending_q == u_reference.pending_q);
       assert (u_regs.u_bank.closed_q == closed_q);
       if (closed_q) begin
@@ -393,6 +424,13 @@ module hds_dpd_regs_formal
     cover (live && regs_adapt_ctrl.published);
     cover (live && regs_adapt_ctrl.discarded);
     cover (rst_n && access && pready && pslverr && pwrite && table_target);
+
+    // Software arms while the pass's update waits, then a restart, a stop or
+    // a discard
+    cover (live && software_armed_prev_q && pending_prev_q && regs_adapt_ctrl.restart && armed_q);
+    cover (live && software_armed_prev_q && pending_prev_q && stopped && armed_q);
+    cover (live && software_armed_prev_q && pending_prev_q && regs_adapt_ctrl.discarded);
+    cover (live && software_armed_prev_q && !pending_prev_q && disarm_q && u_reference.pending_q);
   end
 
 endmodule

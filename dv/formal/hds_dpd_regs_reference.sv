@@ -139,12 +139,14 @@ module hds_dpd_regs_reference
   logic                 swap_mode_q;
   logic [          7:0] delay_q;
   logic                 publish_q;
+  logic                 software_armed_q;
   logic                 pending_q;
   logic [LeftWidth-1:0] left_q;
   logic [FlagCount-1:0] status_q;
   logic [FlagCount-1:0] int_enable_q;
 
   assign active = enable_q && adapt_q;
+  assign armed_q = software_armed_q || pending_q;
 
   // ==========================================================================
   // Transfer outcome
@@ -234,23 +236,23 @@ module hds_dpd_regs_reference
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ptr_q        <= 1'b0;
-      swap_q       <= 1'b0;
-      publish_q    <= 1'b0;
-      closed_q     <= 1'b0;
-      left_q       <= '0;
-      armed_q      <= 1'b0;
-      pending_q    <= 1'b0;
-      status_q     <= '0;
-      int_enable_q <= '0;
-      enable_q     <= 1'b0;
-      adapt_q      <= 1'b0;
-      swap_mode_q  <= 1'b0;
-      delay_q      <= '0;
-      reload_q     <= 1'b0;
-      restart_q    <= 1'b0;
-      published_q  <= 1'b0;
-      discarded_q  <= 1'b0;
+      ptr_q            <= 1'b0;
+      swap_q           <= 1'b0;
+      publish_q        <= 1'b0;
+      closed_q         <= 1'b0;
+      left_q           <= '0;
+      software_armed_q <= 1'b0;
+      pending_q        <= 1'b0;
+      status_q         <= '0;
+      int_enable_q     <= '0;
+      enable_q         <= 1'b0;
+      adapt_q          <= 1'b0;
+      swap_mode_q      <= 1'b0;
+      delay_q          <= '0;
+      reload_q         <= 1'b0;
+      restart_q        <= 1'b0;
+      published_q      <= 1'b0;
+      discarded_q      <= 1'b0;
     end else begin
       ptr_q       <= ptr_q ^ swap_q;
       swap_q      <= decide;
@@ -259,10 +261,14 @@ module hds_dpd_regs_reference
       restart_q   <= restart;
       published_q <= swap_q && publish_q && active_new && !restart;
       discarded_q <= discard;
-      if (decide || pass_arm) begin
-        armed_q <= pass_arm && !decide;
-      end else begin
-        armed_q <= armed_seen && !(pending_q && halt);
+      // Software's arm is kept apart from the pass's, because a restart or a
+      // stop drops only the pass's
+      if (decide) begin
+        software_armed_q <= 1'b0;
+      end else if (arm_land) begin
+        software_armed_q <= 1'b1;
+      end else if (disarm_land) begin
+        software_armed_q <= 1'b0;
       end
       if (decide || halt) begin
         pending_q <= 1'b0;
