@@ -461,13 +461,14 @@ on the plant.
 
 `make formal` proves, for the predistorter, that the active copy of its bank
 is never written, that swaps, reloads after swaps, restarts, stops and
-discards, MISSED and held writes follow the register section, and that no APB
-table write lands while the pass owns the shadow, by k-induction (depth 8)
-with two entries per table, in both builds. It proves that every read of the
-bin sums equals a plain per-bin sum of the contributions since the block's
-clear, with forwarding from every update in flight and the touched mask, by
-k-induction (depth 8) at four bins and at two bins with reduced widths and
-segments. Cover tasks reach the events of both proofs.
+discards, MISSED and held writes follow the register section, that only a swap
+or a DISARM clears an arm that software wrote, and that no APB table write
+lands while the pass owns the shadow, by k-induction (depth 8) with two
+entries per table, in both builds. It proves that every read of the bin sums
+equals a plain per-bin sum of the contributions since the block's clear, with
+forwarding from every update in flight and the touched mask, by k-induction
+(depth 8) at four bins and at two bins with reduced widths and segments. Cover
+tasks reach the events of both proofs.
 
 `make equiv` proves the routed netlist equal to the RTL in two checks, the
 synthesized netlist against the RTL and the routed netlist against the
