@@ -326,24 +326,33 @@ class hds_dpd_arm_restart_test extends hds_dpd_adapt_test;
     if (!restart) env.set_ctrl(1'b1, 1'b1, 1'b1);
   endtask
 
-  // A DELAY write that changes d, or a CTRL write that clears ADAPT, and a
-  // read of the bank state at once
+  // The halt in strobe mode and a read of the bank state at once
   task halt(bit restart);
     bit [31:0] data;
+    halt_write(restart, 1'b1);
+    env.read(RegBankStatus, data);
+    env.settle();
+    check_halted(restart);
+  endtask
+
+  // A DELAY write that changes d, or a CTRL write that clears ADAPT
+  task halt_write(bit restart, bit swap_mode);
     if (restart) begin
       delay = delay == 18 ? 19 : 18;
       env.write(RegDelay, 32'(delay));
       env.fb.set_mode(FbPlantOut, delay);
     end else begin
-      env.set_ctrl(1'b1, 1'b0, 1'b1);
+      env.set_ctrl(1'b1, 1'b0, swap_mode);
     end
-    env.read(RegBankStatus, data);
-    env.settle();
+  endtask
+
+  // Only software's arm is left, and the cycle is measuring or off
+  function void check_halted(bit restart);
     check(env.regs.software_armed && !env.regs.pass_armed,
           "software's arm is not the only arm after the restart or stop");
     check(env.regs.state == (restart ? StMeasure : StOff),
           $sformatf("state %0d after the restart or stop", env.regs.state));
-  endtask
+  endfunction
 
   // ARM while a pass runs, then a restart or a stop that drops the pass. With
   // SWAP_MODE clear the model sees the end of the pass on irq, so BUSY after
@@ -369,13 +378,7 @@ class hds_dpd_arm_restart_test extends hds_dpd_adapt_test;
     longint unsigned halt_edge;
     longint unsigned read_edge;
     env.poll = 1'b0;
-    if (restart) begin
-      delay = delay == 18 ? 19 : 18;
-      env.write(RegDelay, 32'(delay));
-      env.fb.set_mode(FbPlantOut, delay);
-    end else begin
-      env.set_ctrl(1'b1, 1'b0);
-    end
+    halt_write(restart, 1'b0);
     halt_edge = env.apb.last_done_edge;
     env.read(RegBankStatus, data);
     read_edge = env.apb.last_done_edge;
@@ -388,10 +391,7 @@ class hds_dpd_arm_restart_test extends hds_dpd_adapt_test;
     bank_read_expected(halt_edge + 1, 1'b1);
     bank_read_expected(halt_edge + 3, 1'b0);
     env.poll = 1'b1;
-    check(env.regs.software_armed && !env.regs.pass_armed,
-          "software's arm is not the only arm after the restart or stop");
-    check(env.regs.state == (restart ? StMeasure : StOff),
-          $sformatf("state %0d after the restart or stop", env.regs.state));
+    check_halted(restart);
   endtask
 
   // The model's value for a compared BANK_STATUS read of the contents held
