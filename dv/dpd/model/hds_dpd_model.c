@@ -42,6 +42,13 @@
 /* --------------------------------------------------------------------------
  * State
  * -------------------------------------------------------------------------- */
+/* Pass number: (-1)^sign * mant * 2^(exp - 17) */
+typedef struct {
+    int     sign;
+    int     exp;
+    int64_t mant;
+} hds_dpd_float_t;
+
 typedef struct {
     int64_t rc;
     int64_t rd;
@@ -51,23 +58,18 @@ typedef struct {
 } hds_dpd_bin_t;
 
 typedef struct {
-    hds_dpd_bin_t bin[HDS_DPD_ENTRIES];
-    int64_t       corr_re;
-    int64_t       corr_im;
-    int64_t       ref_power;
-    int64_t       fb_power;
-    int           gain_valid;
-    int64_t       gain_re;
-    int64_t       gain_im;
-    int           gain_shift;
+    hds_dpd_bin_t   bin[HDS_DPD_ENTRIES];
+    int64_t         corr_re;
+    int64_t         corr_im;
+    int64_t         ref_power;
+    int64_t         fb_power;
+    int             gain_valid;
+    int64_t         gain_re;
+    int64_t         gain_im;
+    int             gain_shift;
+    hds_dpd_float_t step_c[HDS_DPD_ENTRIES]; /* last pass, before int() */
+    hds_dpd_float_t step_d[HDS_DPD_ENTRIES];
 } hds_dpd_state_t;
-
-/* Pass number: (-1)^sign * mant * 2^(exp - 17) */
-typedef struct {
-    int     sign;
-    int     exp;
-    int64_t mant;
-} hds_dpd_float_t;
 
 /* Values of one pair */
 typedef struct {
@@ -838,6 +840,8 @@ int hds_dpd_model_pass(void *model, int step_exp, int kappa_exp, int eta_exp, in
     hds_dpd_pass_prepare(state->ref_power, step_exp, kappa_exp, eta_exp, limit, a1, a2, &setup);
     for (bin = 0; bin < HDS_DPD_ENTRIES; bin++) {
         hds_dpd_pass_bin(&setup, &state->bin[bin], table1[bin], table2[bin], &solve);
+        state->step_c[bin] = solve.step_c_float;
+        state->step_d[bin] = solve.step_d_float;
         new_table1[bin] = (int)solve.table1;
         new_table2[bin] = (int)solve.table2;
         clamped += solve.clamped;
@@ -870,4 +874,46 @@ void hds_dpd_model_bin_sums(void *model, int bin, long long *rc, long long *rd, 
     *scc   = sums->scc;
     *sdd   = sums->sdd;
     *count = sums->count;
+}
+
+void hds_dpd_model_pass_steps(void *model, int bin, int *c_sign, int *c_mant, int *c_exp,
+                              int *d_sign, int *d_mant, int *d_exp)
+{
+    hds_dpd_state_t *state = (hds_dpd_state_t *)model;
+    hds_dpd_float_t  c     = state->step_c[bin & HDS_DPD_INDEX_MASK];
+    hds_dpd_float_t  d     = state->step_d[bin & HDS_DPD_INDEX_MASK];
+
+    *c_sign = c.sign;
+    *c_mant = (int)c.mant;
+    *c_exp  = c.exp;
+    *d_sign = d.sign;
+    *d_mant = (int)d.mant;
+    *d_exp  = d.exp;
+}
+
+/* --------------------------------------------------------------------------
+ * Sums placed directly
+ * -------------------------------------------------------------------------- */
+void hds_dpd_model_set_block_sums(void *model, long long corr_re, long long corr_im,
+                                  long long ref_power, long long fb_power)
+{
+    hds_dpd_state_t *state = (hds_dpd_state_t *)model;
+
+    state->corr_re   = corr_re;
+    state->corr_im   = corr_im;
+    state->ref_power = ref_power;
+    state->fb_power  = fb_power;
+}
+
+void hds_dpd_model_set_bin_sums(void *model, int bin, long long rc, long long rd, long long scc,
+                                long long sdd, int count)
+{
+    hds_dpd_state_t *state = (hds_dpd_state_t *)model;
+    hds_dpd_bin_t   *sums  = &state->bin[bin & HDS_DPD_INDEX_MASK];
+
+    sums->rc    = rc;
+    sums->rd    = rd;
+    sums->scc   = scc;
+    sums->sdd   = sdd;
+    sums->count = count;
 }

@@ -60,11 +60,23 @@ int hds_dpd_model_pass(void *model, int step_exp, int kappa_exp, int eta_exp, in
 /* Whether the model holds a gain inverse, and its value */
 int hds_dpd_model_gain(void *model, int *re, int *im, int *shift);
 
+/* Steps of one bin in the last pass, (delta_c * KS) * 2^-m and that of delta_d,
+ * before their conversion to an integer: sign, 18-bit mantissa and exponent
+ * of each pass number, a zero having mantissa 0 */
+void hds_dpd_model_pass_steps(void *model, int bin, int *c_sign, int *c_mant, int *c_exp,
+                              int *d_sign, int *d_mant, int *d_exp);
+
 /* Sums, for reports and for tests of the model itself */
 void hds_dpd_model_block_sums(void *model, long long *corr_re, long long *corr_im,
                               long long *ref_power, long long *fb_power);
 void hds_dpd_model_bin_sums(void *model, int bin, long long *rc, long long *rd, long long *scc,
                             long long *sdd, int *count);
+
+/* Sums placed directly, as a unit bench drives them, in place of pairs */
+void hds_dpd_model_set_block_sums(void *model, long long corr_re, long long corr_im,
+                                  long long ref_power, long long fb_power);
+void hds_dpd_model_set_bin_sums(void *model, int bin, long long rc, long long rd, long long scc,
+                                long long sdd, int count);
 
 /* ---------------------------------------------------------------------------
  * Double-precision model of the same method
