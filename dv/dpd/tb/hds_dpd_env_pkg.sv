@@ -33,6 +33,9 @@ package hds_dpd_env_pkg;
   import "DPI-C" function void hds_dpd_model_block_sums(
     input chandle model, output longint corr_re, output longint corr_im,
     output longint ref_power, output longint fb_power);
+  import "DPI-C" function void hds_dpd_model_pass_steps(
+    input chandle model, input int bin, output int c_sign, output int c_mant, output int c_exp,
+    output int d_sign, output int d_mant, output int d_exp);
 
   // --------------------------------------------------------------------------
   // Double-precision model and plant

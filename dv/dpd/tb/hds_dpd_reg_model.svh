@@ -22,6 +22,12 @@ class hds_dpd_model_observer;
   virtual function void decided(chandle model, longint unsigned edge_index, bit measuring,
                                 int reason, int quality);
   endfunction
+
+  // After the model's pass, with the settings and the active entries it read
+  virtual function void passed(chandle model, longint unsigned edge_index, int step_exp,
+                               int limit, int table1[Entries], int table2[Entries],
+                               int clamped);
+  endfunction
 endclass
 
 // Cycles the scoreboard holds ahead of the edge that it models
@@ -791,6 +797,10 @@ class hds_dpd_reg_model;
     pass_clamped = hds_dpd_model_pass(model, int'(step_exp), int'(kappa_exp), int'(eta_exp),
                                       int'(limit), int'(a1[ptr]), int'(a2[ptr]), active_t1,
                                       active_t2, pass_t1, pass_t2);
+    foreach (observers[index]) begin
+      observers[index].passed(model, n, int'(step_exp), int'(limit), active_t1, active_t2,
+                              pass_clamped);
+    end
     passes++;
     pass_deadline = last_pair_edge + PassMaxEdges;
     busy          = 1'b1;

@@ -14,6 +14,7 @@ package hds_dpd_tests_pkg;
   `include "hds_dpd_random_tests.svh"
   `include "hds_dpd_target_tests.svh"
   `include "hds_dpd_gain_tests.svh"
+  `include "hds_dpd_step_tests.svh"
 
   function automatic hds_dpd_base_test create_own_test(string name);
     case (name)
@@ -115,6 +116,10 @@ package hds_dpd_tests_pkg;
       end
       "gain_ceiling": begin
         hds_dpd_gain_ceiling_test test = new();
+        return test;
+      end
+      "step_edge": begin
+        hds_dpd_step_edge_test test = new();
         return test;
       end
       default: return create_target_test(name);
