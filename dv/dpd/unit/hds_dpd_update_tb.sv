@@ -72,6 +72,32 @@ module hds_dpd_update_tb;
     output longint sdd,
     output int count
   );
+  import "DPI-C" function void hds_dpd_model_pass_steps(
+    chandle model,
+    int bin,
+    output int c_sign,
+    output int c_mant,
+    output int c_exp,
+    output int d_sign,
+    output int d_mant,
+    output int d_exp
+  );
+  import "DPI-C" function void hds_dpd_model_set_block_sums(
+    chandle model,
+    longint corr_re,
+    longint corr_im,
+    longint ref_power,
+    longint fb_power
+  );
+  import "DPI-C" function void hds_dpd_model_set_bin_sums(
+    chandle model,
+    int bin,
+    longint rc,
+    longint rd,
+    longint scc,
+    longint sdd,
+    int count
+  );
 
   // --------------------------------------------------------------------------
   // Settings
@@ -341,13 +367,20 @@ module hds_dpd_update_tb;
   endtask
 
   // --------------------------------------------------------------------------
-  // One block: n_L is the edge that ends the first cycle of this task.
-  // restart_at > 0 restarts adaptation at that edge after n_L.
+  // One block on the sums in the model and the bench: n_L is the edge that
+  // ends the first cycle of this task. restart_at > 0 restarts adaptation at
+  // that edge after n_L. A negative qmin draws QMIN at random.
   // --------------------------------------------------------------------------
   bit measuring;
   bit strobe_mode;
 
-  task automatic run_block(int kind, int restart_at);
+  // Model's pass of the last block
+  int model_table1[Entries];
+  int model_table2[Entries];
+  int model_clamped;
+  int passes_checked;
+
+  task automatic run_block_sums(int restart_at, int qmin);
     int expected_reason;
     int expected_quality;
     int gain_valid, gain_re, gain_im, gain_shift;
@@ -362,7 +395,6 @@ module hds_dpd_update_tb;
     hds_dpd_settings_t settings;
     longint            start_edge;
 
-    model_block(kind);
     decided_seen = 0;
     writes_seen = 0;
     done_seen = 1'b0;
@@ -374,7 +406,7 @@ module hds_dpd_update_tb;
     for (int b = 0; b < Entries; b++) written[b] = 1'b0;
 
     // QMIN near the block's quality, changed late in the window
-    qmin_final = $urandom_range(0, 65535);
+    qmin_final = (qmin < 0) ? $urandom_range(0, 65535) : qmin;
     qmin_edge = $urandom_range(FullEdge, DecisionEdges - 1);
     settle_latest = SettleEdges;
     garbage_sums();
@@ -471,6 +503,9 @@ module hds_dpd_update_tb;
         new_table1,
         new_table2
     );
+    model_table1 = new_table1;
+    model_table2 = new_table2;
+    model_clamped = expected_clamped;
 
     // Settings may change after the decision edge
     random_settings();
@@ -515,6 +550,7 @@ module hds_dpd_update_tb;
              ));
       end
     end
+    passes_checked++;
 
     // Publish: pointer at s + 1 with the published pulse, in strobe mode after
     // a few frames
@@ -534,6 +570,11 @@ module hds_dpd_update_tb;
     regs_adapt_ctrl.published = 1'b0;
     step(3);
     if (update_regs_req.state != StateCollect) fail("not collecting after a publish");
+  endtask
+
+  task automatic run_block(int kind, int restart_at);
+    model_block(kind);
+    run_block_sums(restart_at, -1);
   endtask
 
   // --------------------------------------------------------------------------
@@ -601,6 +642,488 @@ module hds_dpd_update_tb;
     end
   endtask
 
+  // --------------------------------------------------------------------------
+  // Steps at the edges of int()
+  // --------------------------------------------------------------------------
+  localparam longint BinSumMax = (longint'(1) << (BinProjWidth - 1)) - 1;
+  localparam longint StepMax = (longint'(1) << StepSatWidth) - 1;
+  localparam int MantTop = 1 << (MantWidth - 1);
+  localparam int MantMax = (1 << MantWidth) - 1;
+  localparam int SaturateExp = StepSatWidth;  // first X whose magnitude saturates
+  localparam int SearchAttempts = 64;
+  localparam int LimitBins = 3;
+
+  typedef enum int {
+    RoleFree,
+    RoleEdge,
+    RoleLimitC,
+    RoleLimitD,
+    RoleLimitIdle
+  } hds_dpd_bin_role_e;
+
+  typedef struct packed {
+    logic           component;  // 0 for c, 1 for d
+    hds_dpd_float_t step;
+    logic           decides;    // the saturated step alone clamps the bin
+  } hds_dpd_edge_t;
+
+  // Targets of the block, and the model that searches for their sums
+  hds_dpd_edge_t     edge_list  [      $];
+  chandle            search;
+
+  // Roles, targets and entries of the bins
+  hds_dpd_bin_role_e bin_role   [Entries];
+  hds_dpd_edge_t     bin_edge   [Entries];
+  int                limit_sign [Entries];
+  int                edge_table1[Entries];
+  int                edge_table2[Entries];
+
+  function automatic longint random_below(int bits);
+    longint value = {$urandom, $urandom};
+    return value & ((longint'(1) << bits) - 1);
+  endfunction
+
+  function automatic longint random_signed(int bits);
+    return $urandom_range(0, 1) ? random_below(bits) : -random_below(bits);
+  endfunction
+
+  function automatic hds_dpd_float_t pass_number(bit sign, int exponent, int mant);
+    hds_dpd_float_t value;
+    value.sign = sign;
+    value.exp  = ExpWidth'(exponent);
+    value.mant = MantWidth'(mant);
+    return value;
+  endfunction
+
+  // int() from its definition, rounding half away from zero
+  function automatic longint pass_int(hds_dpd_float_t value);
+    int     exponent = int'(value.exp);
+    longint magnitude;
+    if (value.mant == 0 || exponent < -1) return 0;
+    if (exponent >= 17) begin
+      magnitude = (exponent - 17 > 30) ? StepMax : longint'(value.mant) << (exponent - 17);
+    end else begin
+      magnitude = (longint'(value.mant) + (longint'(1) << (16 - exponent))) >>> (17 - exponent);
+    end
+    if (magnitude > StepMax) magnitude = StepMax;
+    return value.sign ? -magnitude : magnitude;
+  endfunction
+
+  function automatic int pass_compare(hds_dpd_float_t a, hds_dpd_float_t b);
+    int sign_a = (a.mant == 0) ? 0 : (a.sign ? -1 : 1);
+    int sign_b = (b.mant == 0) ? 0 : (b.sign ? -1 : 1);
+    int magnitude;
+    if (sign_a != sign_b) return (sign_a < sign_b) ? -1 : 1;
+    if (sign_a == 0) return 0;
+    if (a.exp != b.exp) magnitude = (int'(a.exp) < int'(b.exp)) ? -1 : 1;
+    else if (a.mant != b.mant) magnitude = (a.mant < b.mant) ? -1 : 1;
+    else magnitude = 0;
+    return sign_a * magnitude;
+  endfunction
+
+  function automatic string pass_text(hds_dpd_float_t value);
+    return $sformatf("%s%0d * 2^(%0d - 17)", value.sign ? "-" : "", value.mant, int'(value.exp));
+  endfunction
+
+  function automatic void read_steps(chandle source, int bin, output hds_dpd_float_t c,
+                                     output hds_dpd_float_t d);
+    int c_sign, c_mant, c_exp, d_sign, d_mant, d_exp;
+    hds_dpd_model_pass_steps(source, bin, c_sign, c_mant, c_exp, d_sign, d_mant, d_exp);
+    c = pass_number(1'(c_sign), c_exp, c_mant);
+    d = pass_number(1'(d_sign), d_exp, d_mant);
+  endfunction
+
+  // One bin's step in a pass of the search model
+  function automatic hds_dpd_float_t search_step(int bin, bit component);
+    int new_table1[Entries];
+    int new_table2[Entries];
+    hds_dpd_float_t c, d;
+    hds_dpd_model_set_bin_sums(search, bin, bin_rc[bin], bin_rd[bin], bin_scc[bin], bin_sdd[bin],
+                               bin_count[bin]);
+    void'(hds_dpd_model_pass(
+        search,
+        int'(regs_adapt_settings.step_exp),
+        int'(regs_adapt_settings.kappa_exp),
+        int'(regs_adapt_settings.eta_exp),
+        int'(regs_adapt_settings.limit),
+        int'(regs_adapt_scalars.a1),
+        int'(regs_adapt_scalars.a2),
+        edge_table1,
+        edge_table2,
+        new_table1,
+        new_table2
+    ));
+    read_steps(search, bin, c, d);
+    return component ? d : c;
+  endfunction
+
+  function automatic void set_projection(int bin, bit component, longint value);
+    if (component) bin_rd[bin] = value;
+    else bin_rc[bin] = value;
+  endfunction
+
+  // The step grows with Rc (Rd for d), so a bisection finds the smallest sum
+  // that reaches the target. The pass numbers can step over a mantissa, and
+  // then new powers of the bin move the grid.
+  function automatic bit place_edge(int bin, hds_dpd_edge_t target);
+    longint low, high, middle;
+    for (int attempt = 0; attempt < SearchAttempts; attempt++) begin
+      low  = -BinSumMax;
+      high = BinSumMax;
+      while (low < high) begin
+        middle = low + (high - low) / 2;
+        set_projection(bin, target.component, middle);
+        if (pass_compare(search_step(bin, target.component), target.step) >= 0) high = middle;
+        else low = middle + 1;
+      end
+      set_projection(bin, target.component, low);
+      if (search_step(bin, target.component) == target.step) return 1'b1;
+      bin_scc[bin] = random_below($urandom_range(30, 39));
+      bin_sdd[bin] = random_below($urandom_range(30, 39));
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void add_edge(bit component, bit sign, int exponent, int mant, bit decides);
+    hds_dpd_edge_t target;
+    target.component = component;
+    target.step      = pass_number(sign, exponent, mant);
+    target.decides   = decides;
+    edge_list.push_back(target);
+  endfunction
+
+  // A mantissa that some delta x KS gives. Products of a delta mantissa below
+  // 2^35 / KS skip about one result in five, and no sums reach those.
+  function automatic int step_mantissa();
+    longint product = longint'($urandom_range(MantTop, MantMax)) * StepMant;
+    return int'((product >= (longint'(1) << 35)) ? product >> 18 : product >> 17);
+  endfunction
+
+  function automatic void list_edges();
+    edge_list.delete();
+    for (int component = 0; component < 2; component++) begin
+      for (int sign = 0; sign < 2; sign++) begin
+        add_edge(1'(component), 1'(sign), SaturateExp, MantTop, 1'b1);
+        add_edge(1'(component), 1'(sign), SaturateExp, MantTop + 1, 1'b1);
+        add_edge(1'(component), 1'(sign), SaturateExp, MantTop + $urandom_range(2, 15), 1'b1);
+        add_edge(1'(component), 1'(sign), SaturateExp - 1, MantMax, 1'b0);
+        add_edge(1'(component), 1'(sign), -2, MantMax, 1'b0);
+        add_edge(1'(component), 1'(sign), 16, MantTop + 1, 1'b0);
+      end
+      add_edge(1'(component), 1'(component), SaturateExp, MantTop + $urandom_range(16, 4095), 1'b1);
+      add_edge(1'(component), 1'(!component), SaturateExp, MantMax, 1'b0);
+      add_edge(1'(component), 1'(component), SaturateExp + 1, step_mantissa(), 1'b0);
+      add_edge(1'(component), 1'(!component), SaturateExp + 2, MantTop, 1'b0);
+      add_edge(1'(component), 1'(component), -1, MantTop, 1'b0);
+      add_edge(1'(component), 1'(!component), -1, MantMax, 1'b0);
+      add_edge(1'(component), 1'(component), 16, MantMax, 1'b0);
+      add_edge(1'(component), 1'(!component), 17, MantTop, 1'b0);
+      add_edge(1'(component), 1'(component), 17, MantMax, 1'b0);
+    end
+  endfunction
+
+  // Block sums of an accepted block, with E near 2^ref_exponent, into the
+  // bench and both models. Returns a QMIN well below the block's quality.
+  task automatic place_block(int ref_exponent, output int qmin);
+    real share;
+    real magnitude;
+    int  quality;
+    sum_ref_power = (longint'(1) << ref_exponent) + random_below(ref_exponent);
+    sum_fb_power = (longint'(1) << 38) + random_below(39);
+    magnitude = $sqrt((0.8 + 0.19 * $urandom_range(0, 1000) / 1000.0) * real'(sum_ref_power) *
+                      real'(sum_fb_power));
+    share = $urandom_range(0, 1000) / 1000.0;
+    sum_corr_re = longint'(magnitude * share);
+    sum_corr_im = longint'(magnitude * $sqrt(1.0 - share * share));
+    if ($urandom_range(0, 1)) sum_corr_re = -sum_corr_re;
+    if ($urandom_range(0, 1)) sum_corr_im = -sum_corr_im;
+    hds_dpd_model_block(model);
+    hds_dpd_model_set_block_sums(model, sum_corr_re, sum_corr_im, sum_ref_power, sum_fb_power);
+    hds_dpd_model_set_block_sums(search, sum_corr_re, sum_corr_im, sum_ref_power, sum_fb_power);
+    if (hds_dpd_model_decide(search, 0, quality) != 0) fail("placed block refused");
+    qmin = $urandom_range(0, quality * 3 / 4);
+  endtask
+
+  function automatic void place_bins();
+    for (int b = 0; b < Entries; b++) begin
+      hds_dpd_model_set_bin_sums(model, b, bin_rc[b], bin_rd[b], bin_scc[b], bin_sdd[b],
+                                 bin_count[b]);
+      hds_dpd_model_set_bin_sums(search, b, bin_rc[b], bin_rd[b], bin_scc[b], bin_sdd[b],
+                                 bin_count[b]);
+    end
+  endfunction
+
+  // Entries c2 and d2, which must have the same parity
+  function automatic void set_entries(int bin, longint common, longint differ);
+    edge_table1[bin] = int'((common + differ) >>> 1);
+    edge_table2[bin] = int'((common - differ) >>> 1);
+  endfunction
+
+  function automatic longint small_differ(longint common);
+    longint differ = $signed($urandom_range(0, 400)) - 200;
+    return ((common + differ) % 2 != 0) ? differ + 1 : differ;
+  endfunction
+
+  task automatic measuring_block();
+    int qmin;
+    place_block(44, qmin);
+    for (int b = 0; b < Entries; b++) begin
+      bin_rc[b]    = 0;
+      bin_rd[b]    = 0;
+      bin_scc[b]   = 0;
+      bin_sdd[b]   = 0;
+      bin_count[b] = 0;
+    end
+    place_bins();
+    regs_adapt_settings.swap_on_strobe = 1'b0;
+    strobe_mode = 1'b0;
+    run_block_sums(0, qmin);
+  endtask
+
+  // lambda * 2^m near 2^44 puts every target from X = -2 to X = 28 within the
+  // range of Rc and Rd, with at least 18 bits of Rc at the low end
+  task automatic edge_block(int limit);
+    int     step_exp;
+    int     kappa_exp;
+    int     qmin;
+    int     order         [Entries];
+    int     pick;
+    int     swap;
+    int     b;
+    int     sign;
+    longint limit_value;
+    longint common;
+    longint differ;
+    int     passes_before;
+    string  target;
+
+    step_exp = $urandom_range(0, 7);
+    kappa_exp = $urandom_range(0, (step_exp + 1 > 7) ? 7 : step_exp + 1);
+    regs_adapt_settings.step_exp = StepExpWidth'(step_exp);
+    regs_adapt_settings.kappa_exp = KappaExpWidth'(kappa_exp);
+    regs_adapt_settings.eta_exp = EtaExpWidth'($urandom_range(8, 15));
+    regs_adapt_settings.limit = LimitWidth'(limit);
+    regs_adapt_settings.swap_on_strobe = 1'($urandom_range(0, 1));
+    strobe_mode = regs_adapt_settings.swap_on_strobe;
+    regs_adapt_scalars.a1 = AmpWidth'($urandom_range(16'h3000, 16'h5000));
+    regs_adapt_scalars.a2 = AmpWidth'(int'(regs_adapt_scalars.a1) + $urandom_range(0, 8192) - 4096);
+    limit_value = longint'(512) * limit;
+    place_block(50 - step_exp + kappa_exp, qmin);
+    $display("edge block: m %0d, k_kappa %0d, k_eta %0d, limit %0d, E %0d", step_exp, kappa_exp,
+             regs_adapt_settings.eta_exp, limit, sum_ref_power);
+
+    // Bins in random order: edges, limits, then free bins
+    list_edges();
+    for (int n = 0; n < Entries; n++) order[n] = n;
+    for (int n = Entries - 1; n > 0; n--) begin
+      pick = $urandom_range(0, n);
+      swap = order[n];
+      order[n] = order[pick];
+      order[pick] = swap;
+    end
+    for (int n = 0; n < Entries; n++) begin
+      b = order[n];
+      bin_role[b] = RoleFree;
+      bin_rc[b] = random_signed(40);
+      bin_rd[b] = random_signed(40);
+      bin_scc[b] = random_below(44);
+      bin_sdd[b] = random_below(44);
+      bin_count[b] = $urandom_range(0, 1000);
+      edge_table1[b] = $urandom_range(0, 1 << 21) - (1 << 20);
+      edge_table2[b] = $urandom_range(0, 1 << 21) - (1 << 20);
+      if ($urandom_range(0, 3) == 0) begin
+        bin_rc[b]    = 0;
+        bin_rd[b]    = 0;
+        bin_scc[b]   = 0;
+        bin_sdd[b]   = 0;
+        bin_count[b] = 0;
+      end
+      if (n < edge_list.size()) begin
+        bin_role[b] = RoleEdge;
+        bin_edge[b] = edge_list[n];
+        bin_rc[b] = random_signed(24);
+        bin_rd[b] = random_signed(24);
+        bin_scc[b] = random_below(30);
+        bin_sdd[b] = random_below(30);
+        bin_count[b] = $urandom_range(1, 3);
+        // Small entries keep the ridge term below Rc at the low edges
+        if (int'(edge_list[n].step.exp) < SaturateExp - 1) begin
+          edge_table1[b] = $urandom_range(0, 2048) - 1024;
+          edge_table2[b] = $urandom_range(0, 2048) - 1024;
+        end
+      end else if (n < edge_list.size() + LimitBins) begin
+        // Zero powers and count make the steps independent of the entries
+        bin_role[b] = hds_dpd_bin_role_e'(int'(RoleLimitC) + n - edge_list.size());
+        limit_sign[b] = $urandom_range(0, 1) ? 1 : -1;
+        bin_rc[b] = 0;
+        bin_rd[b] = 0;
+        bin_scc[b] = 0;
+        bin_sdd[b] = 0;
+        bin_count[b] = 0;
+        edge_table1[b] = 0;
+        edge_table2[b] = 0;
+      end
+    end
+    place_bins();
+
+    // Edges
+    for (b = 0; b < Entries; b++) begin
+      if (bin_role[b] == RoleEdge && !place_edge(b, bin_edge[b])) begin
+        target = pass_text(bin_edge[b].step);
+        fail($sformatf("bin %0d: no sums give the step %s", b, target));
+      end
+    end
+
+    // Limits met exactly, by a step from inside or by an idle entry
+    for (b = 0; b < Entries; b++) begin
+      sign = limit_sign[b];
+      case (bin_role[b])
+        RoleLimitC: begin
+          bin_rc[b] = -sign * (random_below(40) | (longint'(1) << 30));
+          common = sign * limit_value + pass_int(search_step(b, 1'b0));
+          set_entries(b, common, small_differ(common));
+        end
+        RoleLimitD: begin
+          bin_rd[b] = -sign * (random_below(40) | (longint'(1) << 30));
+          differ = sign * limit_value + pass_int(search_step(b, 1'b1));
+          common = small_differ(differ);
+          set_entries(b, common, differ);
+        end
+        RoleLimitIdle: begin
+          common = sign * limit_value;
+          set_entries(b, common, small_differ(common));
+        end
+        default: ;
+      endcase
+    end
+    place_bins();
+    for (b = 0; b < Entries; b++) begin
+      regs_apply_table1[regs_adapt_ctrl.ptr][b] = EntryWidth'(edge_table1[b]);
+      regs_apply_table2[regs_adapt_ctrl.ptr][b] = EntryWidth'(edge_table2[b]);
+    end
+
+    passes_before = passes_checked;
+    run_block_sums(0, qmin);
+    if (passes_checked != passes_before + 1) begin
+      fail("no pass checked on the edge block");
+      return;
+    end
+    check_edges(limit_value);
+  endtask
+
+  // Every target from the steps of the pass just run, and the model's
+  // entries and clamp count from int() of those steps
+  task automatic check_edges(longint limit_value);
+    hds_dpd_float_t c_step, d_step, own_step;
+    longint common, differ, common_new, differ_new, own, other_new, low_bits;
+    longint step_c, step_d;
+    int    entry1;
+    int    entry2;
+    bit    bin_clamped;
+    int    clamped;
+    int    placed;
+    int    saturated;
+    int    limits;
+    string steps;
+
+    clamped   = 0;
+    placed    = 0;
+    saturated = 0;
+    limits    = 0;
+    for (int b = 0; b < Entries; b++) begin
+      read_steps(model, b, c_step, d_step);
+      common = longint'(edge_table1[b]) + edge_table2[b];
+      differ = longint'(edge_table1[b]) - edge_table2[b];
+      step_c = pass_int(c_step);
+      step_d = pass_int(d_step);
+      common_new = common - step_c;
+      differ_new = differ - step_d;
+      bin_clamped = common_new > limit_value || common_new < -limit_value ||
+          differ_new > limit_value || differ_new < -limit_value;
+      if (bin_clamped) clamped++;
+      if (common_new > limit_value) common_new = limit_value;
+      if (common_new < -limit_value) common_new = -limit_value;
+      if (differ_new > limit_value) differ_new = limit_value;
+      if (differ_new < -limit_value) differ_new = -limit_value;
+      entry1 = int'(hds_dpd_entry_t'((common_new + differ_new) >>> 1));
+      entry2 = int'(hds_dpd_entry_t'((common_new - differ_new) >>> 1));
+      if (entry1 != model_table1[b] || entry2 != model_table2[b]) begin
+        steps = {pass_text(c_step), " and ", pass_text(d_step)};
+        fail($sformatf(
+             "bin %0d: entries %0d %0d from the steps %s, model %0d %0d",
+             b,
+             entry1,
+             entry2,
+             steps,
+             model_table1[b],
+             model_table2[b]
+             ));
+      end
+
+      case (bin_role[b])
+        RoleEdge: begin
+          own_step = bin_edge[b].component ? d_step : c_step;
+          if (own_step != bin_edge[b].step) begin
+            steps = {pass_text(own_step), ", target ", pass_text(bin_edge[b].step)};
+            fail($sformatf("bin %0d: step %s", b, steps));
+          end else begin
+            placed++;
+          end
+          // The step's bits below 2^26 alone would leave the bin inside
+          if (bin_edge[b].decides) begin
+            own       = bin_edge[b].component ? differ : common;
+            other_new = bin_edge[b].component ? common - step_c : differ - step_d;
+            low_bits  = (longint'(own_step.mant) << (int'(own_step.exp) - 17)) & StepMax;
+            if (!bin_clamped || other_new > limit_value || other_new < -limit_value ||
+                (own < 0 ? -own : own) + low_bits > limit_value) begin
+              fail($sformatf("bin %0d: clamp not decided by the saturated step", b));
+            end else begin
+              saturated++;
+            end
+          end
+        end
+        RoleLimitC, RoleLimitD: begin
+          own       = (bin_role[b] == RoleLimitC) ? common - step_c : differ - step_d;
+          other_new = (bin_role[b] == RoleLimitC) ? differ - step_d : common - step_c;
+          if (own != limit_sign[b] * limit_value || (step_c == 0 && step_d == 0) ||
+              other_new > limit_value || other_new < -limit_value) begin
+            steps = $sformatf("c2 %0d - %0d, d2 %0d - %0d", common, step_c, differ, step_d);
+            fail($sformatf("bin %0d: %s off the limit", b, steps));
+          end else begin
+            limits++;
+          end
+        end
+        RoleLimitIdle: begin
+          if (common != limit_sign[b] * limit_value || step_c != 0 || step_d != 0 ||
+              differ > limit_value || differ < -limit_value) begin
+            fail($sformatf("bin %0d: c2 %0d, d2 %0d off the limit", b, common, differ));
+          end else begin
+            limits++;
+          end
+        end
+        default: ;
+      endcase
+    end
+    if (clamped != model_clamped) begin
+      fail($sformatf("%0d bins clamped from the steps, model %0d", clamped, model_clamped));
+    end
+    $display("edges %0d of %0d, clamps by saturation %0d, limits met %0d, bins clamped %0d",
+             placed, edge_list.size(), saturated, limits, clamped);
+  endtask
+
+  task automatic test_step_edge(int blocks);
+    search = hds_dpd_model_new();
+    measuring_block();
+    if (measuring) begin
+      fail("measuring block refused");
+      return;
+    end
+    for (int n = 0; n < blocks; n++) begin
+      edge_block((n == 0) ? 32767 : $urandom_range(16384, 32766));
+      step($urandom_range(1, 30));
+    end
+  endtask
+
   initial begin
     errors = 0;
     edge_count = 0;
@@ -610,10 +1133,11 @@ module hds_dpd_update_tb;
     run_reset();
     start_adaptation();
     case (test)
-      "random":  test_random(40, 1'b0, 1'b0);
+      "random": test_random(40, 1'b0, 1'b0);
       "restart": test_random(40, 1'b1, 1'b0);
-      "strobe":  test_random(20, 1'b0, 1'b1);
-      default:   fail($sformatf("unknown test %s", test));
+      "strobe": test_random(20, 1'b0, 1'b1);
+      "step_edge": test_step_edge(2);
+      default: fail($sformatf("unknown test %s", test));
     endcase
     if (errors == 0 && hds_sva_pkg::failures == 0) begin
       $display("HDS_RESULT PASS");
