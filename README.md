@@ -290,7 +290,7 @@ stages holds one detector, one canceller and one delay line):
 | hds_cfr_regs | 8,528 | 132,612 |
 | Input and output registers, each stage's subtract and limit | 3,563 | 42,013 |
 
-`make test` runs the predistorter model's self-test and 308 regression
+`make test` runs the predistorter model's self-test and 313 regression
 lines: the unit benches of hds_arg, hds_asin and hds_cal and of the
 predistorter's update pass and bin sums, the top-level tests of both separator
 builds, of the engine's three builds and of both predistorter builds under the
@@ -325,7 +325,7 @@ noise-free output and fails outside 50 ± 0.2 dB. The runs measured 49.93 to
 |---|---|---|---|
 | Throughput | one sample per clock, no stall, every pair of a block used | one sample per clock; with zero feedback the decisions are exactly 2^L + 256 edges apart, and every table entry matches the model after each pass | `make test` (throughput, and every dpd test's scoreboard) |
 | Latency, default and phase build | fixed, at most 40 cycles, equal to BUILD | 31 and 12, equal to the BUILD register | `make test` (latency) |
-| Corrected phase words against a double-precision interpolation of the same tables | within 1 LSB | 0.500 LSB max over all 80 predistorter runs | `make test` (every dpd and vdpd test) |
+| Corrected phase words against a double-precision interpolation of the same tables | within 1 LSB | 0.500 LSB max over all 83 predistorter runs | `make test` (every dpd and vdpd test) |
 | Cartesian outputs against a double-precision rotation | 4 LSB max, 1 LSB RMS, amplitude within 0.01 dB | 0.710 LSB max, 0.297 LSB RMS, 0.00078 dB | `make test` (every dpd and vdpd test) |
 | Convergence from zero tables, after 16 updates (zero tables: −12.77 dB EVM, −19.91 dB adjacent) | EVM −40 dB, adjacent-channel error −45 dB | −44.95 dB EVM, −50.77 dB adjacent | `make test` (converge) |
 | Stability, every update from the 16th to the 64th | both figures met | worst −44.66 dB EVM, −50.34 dB adjacent | `make test` (converge) |
@@ -340,8 +340,9 @@ noise-free output and fails outside 50 ± 0.2 dB. The runs measured 49.93 to
 | Line coverage of the RTL, after exclusions | 90 % | 98.8 % (1366 of 1383) | `make coverage` |
 | Branch coverage of the RTL, after exclusions | 90 % | 97.8 % (611 of 625) | `make coverage` |
 | Cover points of the test plan with a hit | all | 47 of 47 | `make coverage` |
-| Mutants caught | at least two per unit, at most two waived | 24 rows: 21 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| Mutants caught | at least two per unit, at most two waived | 25 rows: 22 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | Gain inverse at the ends of its shift range, feedback scaled by 8, by 1/64 and mostly noise | every output, flag, counter and table entry equal to the model | sh from 0 (limited) to 33, the largest that the ports allow, error rails saturated about 14,000 times in gain_steps and 35,000 in gain_floor, all equal to the model | `make test` (gain_steps, gain_floor, gain_ceiling) |
+| Steps at the saturation of the pass's conversion to an integer (2^26 − 1), clamp limit 0x7FFF | every output, flag, counter and table entry equal to the model | 25 to 36 steps a run at X = 26 that only the saturation clamps, of both signs, beside steps at X = 25 and X ≥ 27 (seeds 1 to 3); on the update pass's own bench 42 of 42 placed edges a block, from X = −2 to X = 28, and limits met exactly | `make test` (step_edge) |
 | Synthesis, default build: cells, area (cells and the eleven SRAM macros) | | 190,684 cells, 3.51 mm² | `make synth` (synth-dpd-default) |
 | Synthesis, phase build: cells, area | | 63,081 cells, 0.90 mm² | `make synth` (synth-dpd-phase) |
 | Worst setup slack at 80 MHz, slow corner, synthesis estimate of the layout, default and phase build | not negative | +0.28 ns (the update pass's operand register) and +0.12 ns (APB read path into the read data register) | `make synth` |
@@ -385,12 +386,15 @@ recompute the phase accuracy, the recombination EVM and the adjacent-channel
 error from the dumped outputs. Bound checkers carry the concurrent assertions
 of every unit, and every failed assertion counts in the bench's result line.
 
-`make mutants` applies 76 deliberate one-line faults
+`make mutants` applies 77 deliberate one-line faults
 (`dv/mutants/mutants.tsv`) to copies of the RTL, each against its test: 32 on
-the separator's units, 20 on the engine's and 24 on the predistorter's, four
-per unit. Seventy-one are caught, two on the engine's register unit and two
-on the predistorter's register unit and top are proved equivalent, and one on
-the predistorter's update unit is waived (`dv/mutants/waivers.tsv`).
+the separator's units, 20 on the engine's and 25 on the predistorter's. The
+drawn rows have four per unit. One more on the predistorter's update unit was
+named outside the draw: it stops the first saturating exponent of the pass's
+conversion to an integer from saturating, and step_edge catches it.
+Seventy-two are caught, two on the engine's register unit and two on the
+predistorter's register unit and top are proved equivalent, and one on the
+predistorter's update unit is waived (`dv/mutants/waivers.tsv`).
 
 `make formal` proves with SymbiYosys (k-induction, induction length 3 to 6)
 that the active copy of a bank is never written, that a swapped copy keeps its
