@@ -366,6 +366,26 @@ module hds_dpd_update_tb;
     capture_update_status.sums.fb_power  = FbPowerWidth'(sum_fb_power);
   endtask
 
+  // A model's pass with these settings and the active a1 and a2
+  function automatic int model_pass(chandle source, hds_dpd_settings_t settings,
+                                    int table1[Entries], int table2[Entries],
+                                    output int new_table1[Entries],
+                                    output int new_table2[Entries]);
+    return hds_dpd_model_pass(
+        source,
+        int'(settings.step_exp),
+        int'(settings.kappa_exp),
+        int'(settings.eta_exp),
+        int'(settings.limit),
+        int'(regs_adapt_scalars.a1),
+        int'(regs_adapt_scalars.a2),
+        table1,
+        table2,
+        new_table1,
+        new_table2
+    );
+  endfunction
+
   // --------------------------------------------------------------------------
   // One block on the sums in the model and the bench: n_L is the edge that
   // ends the first cycle of this task. restart_at > 0 restarts adaptation at
@@ -490,19 +510,7 @@ module hds_dpd_update_tb;
       table1[b] = int'(regs_apply_table1[ptr][b]);
       table2[b] = int'(regs_apply_table2[ptr][b]);
     end
-    expected_clamped = hds_dpd_model_pass(
-        model,
-        int'(settings.step_exp),
-        int'(settings.kappa_exp),
-        int'(settings.eta_exp),
-        int'(settings.limit),
-        int'(regs_adapt_scalars.a1),
-        int'(regs_adapt_scalars.a2),
-        table1,
-        table2,
-        new_table1,
-        new_table2
-    );
+    expected_clamped = model_pass(model, settings, table1, table2, new_table1, new_table2);
     model_table1 = new_table1;
     model_table2 = new_table2;
     model_clamped = expected_clamped;
@@ -740,19 +748,8 @@ module hds_dpd_update_tb;
     hds_dpd_float_t c, d;
     hds_dpd_model_set_bin_sums(search, bin, bin_rc[bin], bin_rd[bin], bin_scc[bin], bin_sdd[bin],
                                bin_count[bin]);
-    void'(hds_dpd_model_pass(
-        search,
-        int'(regs_adapt_settings.step_exp),
-        int'(regs_adapt_settings.kappa_exp),
-        int'(regs_adapt_settings.eta_exp),
-        int'(regs_adapt_settings.limit),
-        int'(regs_adapt_scalars.a1),
-        int'(regs_adapt_scalars.a2),
-        edge_table1,
-        edge_table2,
-        new_table1,
-        new_table2
-    ));
+    void'(model_pass(search, regs_adapt_settings, edge_table1, edge_table2, new_table1,
+                     new_table2));
     read_steps(search, bin, c, d);
     return component ? d : c;
   endfunction
