@@ -337,8 +337,8 @@ noise-free output and fails outside 50 ± 0.2 dB. The runs measured 49.93 to
 | Feedback delay off by one | every block refused, tables unchanged | 8 of 8 refused for quality (ρ² 0.794), no update, every table entry zero | `make test` (delay_off_by_one) |
 | Adaptation period at 4,096-pair blocks, d = 255 | at most 16,384 cycles from one swap to the next | 11,958 cycles longest | `make test` (adapt_period) |
 | Chain: engine, separator (calibrated, then held), predistorter with the separator's a1, a2, o1, o2, plant, after 32 updates (start −32.61 dB) | EVM −38 dB, adjacent-channel error −45 dB | −43.49 dB EVM, −49.07 dB adjacent | `make test` (dpdchain chain) |
-| Line coverage of the RTL, after exclusions | 90 % | 98.8 % (1366 of 1383) | `make coverage` |
-| Branch coverage of the RTL, after exclusions | 90 % | 97.8 % (611 of 625) | `make coverage` |
+| Line coverage of the RTL, after exclusions | 90 % | 98.9 % (1368 of 1383) | `make coverage` |
+| Branch coverage of the RTL, after exclusions | 90 % | 97.9 % (612 of 625) | `make coverage` |
 | Cover points of the test plan with a hit | all | 47 of 47 | `make coverage` |
 | Mutants caught | at least two per unit, at most two waived | 25 rows: 22 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | Gain inverse at the ends of its shift range, feedback scaled by 8, by 1/64 and mostly noise | every output, flag, counter and table entry equal to the model | sh from 0 (limited) to 33, the largest that the ports allow, error rails saturated about 14,000 times in gain_steps and 35,000 in gain_floor, all equal to the model | `make test` (gain_steps, gain_floor, gain_ceiling) |
