@@ -861,16 +861,18 @@ module hds_dpd_update_tb;
     return ((common + differ) % 2 != 0) ? differ + 1 : differ;
   endfunction
 
+  function automatic void clear_bin(int bin);
+    bin_rc[bin]    = 0;
+    bin_rd[bin]    = 0;
+    bin_scc[bin]   = 0;
+    bin_sdd[bin]   = 0;
+    bin_count[bin] = 0;
+  endfunction
+
   task automatic measuring_block();
     int qmin;
     place_block(44, qmin);
-    for (int b = 0; b < Entries; b++) begin
-      bin_rc[b]    = 0;
-      bin_rd[b]    = 0;
-      bin_scc[b]   = 0;
-      bin_sdd[b]   = 0;
-      bin_count[b] = 0;
-    end
+    for (int b = 0; b < Entries; b++) clear_bin(b);
     place_bins();
     regs_adapt_settings.swap_on_strobe = 1'b0;
     strobe_mode = 1'b0;
@@ -928,13 +930,7 @@ module hds_dpd_update_tb;
       bin_count[b] = $urandom_range(0, 1000);
       edge_table1[b] = $urandom_range(0, 1 << 21) - (1 << 20);
       edge_table2[b] = $urandom_range(0, 1 << 21) - (1 << 20);
-      if ($urandom_range(0, 3) == 0) begin
-        bin_rc[b]    = 0;
-        bin_rd[b]    = 0;
-        bin_scc[b]   = 0;
-        bin_sdd[b]   = 0;
-        bin_count[b] = 0;
-      end
+      if ($urandom_range(0, 3) == 0) clear_bin(b);
       if (n < edge_list.size()) begin
         bin_role[b] = RoleEdge;
         bin_edge[b] = edge_list[n];
@@ -952,11 +948,7 @@ module hds_dpd_update_tb;
         // Zero powers and count make the steps independent of the entries
         bin_role[b] = hds_dpd_bin_role_e'(int'(RoleLimitC) + n - edge_list.size());
         limit_sign[b] = $urandom_range(0, 1) ? 1 : -1;
-        bin_rc[b] = 0;
-        bin_rd[b] = 0;
-        bin_scc[b] = 0;
-        bin_sdd[b] = 0;
-        bin_count[b] = 0;
+        clear_bin(b);
         edge_table1[b] = 0;
         edge_table2[b] = 0;
       end
