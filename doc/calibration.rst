@@ -409,7 +409,7 @@ Accuracy
 
 The reported values are compared with the double-precision solution of the
 same block sums. For a block with det >= 2^-4 r11 r22, Q >= 0.9 and neither
-abs(G1) / abs(G2) nor abs(G2) / abs(G1) below 1/8, the table below gives the
+abs(G1) / abs(G2) nor abs(G2) / abs(G1) below 1/4, the table below gives the
 largest difference. With a smaller det the error of the magnitudes and angles
 grows in proportion to r11 r22 / det, and a poor fit has less precise gains
 because its correlations are small beside Eyy.

@@ -112,7 +112,7 @@ NR-3    low       Gain 2 at 1/64 of gain 1, or reference 2 at      None. The two
                   16-bit magnitude leave the weaker angle 8 to 17  amplitude, so the reference case does not
                   LSB off, past the accuracy table.                arise in the block. A plant with a weak branch
                                                                    sets such gains, and the accuracy table is
-                                                                   stated down to a gain ratio of 1/8. The
+                                                                   stated down to a gain ratio of 1/4. The
                                                                    requirements need accuracy only through the
                                                                    convergence target at up to 1 dB of mismatch.
 ======  ========  ===============================================  ===============================================  ====================================
