@@ -491,20 +491,27 @@ cycle after reset.
 - In hds_cal the divider's set-up cycle holds a negate in front of wide shifts,
   and the sequential CORDIC shifts x and y by a variable amount in front of its
   adds. Synthesis and the layout meet the clock on these paths.
-- The calibration section's accuracy table is not met when one gain or one
-  reference sum is far weaker than the other. A plant with a weak branch
-  presents the first case at the ports, because the references are the block's
-  own outputs but the plant sets G1 and G2. Against a double-precision solve of
-  the same block sums, at 50 dB SNR and branch phase differences up to 10
-  degrees, with |G2|/|G1| or |G1|/|G2| at 1/16 the magnitude ratio was off by
-  up to 8.3e-4 relative (the table gives 2^-12 = 2.4e-4) and an angle by up to
-  2.2 LSB, and at 1/64 by 2.4e-2 and 16.9 LSB. At 1/4 and 1/8 the table held
-  (at 1/8, up to 2.4e-4 and 1.4 LSB). With reference 2 at 1/16 of reference 1
-  the angles are about 8 LSB off, and only the unit bench can present such
-  sums, because the two references are branch outputs of equal constant
-  amplitude. No regression line runs either case. The requirements need
-  accuracy only through the convergence target at up to 1 dB of mismatch, which
-  is met (architecture review, NR-3).
+- The calibration section's accuracy table holds down to a gain ratio of 1/4
+  and is not met when one gain or one reference sum is weaker still. A plant
+  with a weak branch presents the first case at the ports, because the
+  references are the block's own outputs but the plant sets G1 and G2. The
+  larger magnitude lies in 0x8000 to 0xFFFF and both are truncated, so at a
+  gain ratio r the truncation of the weaker one alone can reach 1/(r 2^15)
+  relative, which is 2^-12 at r = 1/8. On the default build, with input uniform
+  over the disc of radius a1 + a2, STEP 7, 50 dB SNR and branch phase
+  differences up to 10 degrees, 512 blocks at each ratio were compared with a
+  double-precision solve of the same block sums. The magnitude ratio was off by
+  at most 1.51e-4 relative at 1/4, 1.87e-4 at 1/5 and 1.96e-4 at 1/6, and by
+  2.66e-4 at 1/7 and 2.69e-4 at 1/7.84, past the table's 2^-12 = 2.44e-4 (in 1
+  and 9 of the 512 blocks). Angles stayed within 1 LSB of the rounded solve at
+  every ratio. With |G2|/|G1| or |G1|/|G2| at 1/16 the magnitude ratio was off
+  by up to 8.3e-4 relative and an angle by up to 2.2 LSB, and at 1/64 by 2.4e-2
+  and 16.9 LSB. With reference 2 at 1/16 of reference 1 the angles are about 8
+  LSB off, and only the unit bench can present such sums, because the two
+  references are branch outputs of equal constant amplitude. No regression line
+  runs these cases. The requirements need accuracy only through the
+  convergence target at up to 1 dB of mismatch, which is met (architecture
+  review, NR-3).
 - The clamp of the arcsine argument to 741,455 in hds_arg has not been reached
   by any test input.
 - The default arm of the solver's operation case is reached only from the
