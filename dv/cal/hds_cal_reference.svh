@@ -22,8 +22,10 @@ function automatic int outcome_delay(int reason);
     default: return OutcomeEnergy;
   endcase
 endfunction
-localparam int     StateFraction = 8;
-localparam longint SumMask       = 64'h0000_FFFF_FFFF_FFFF;
+// Weakest gain ratio of the accuracy table
+localparam real    TableGainRatio = 0.25;
+localparam int     StateFraction  = 8;
+localparam longint SumMask        = 64'h0000_FFFF_FFFF_FFFF;
 
 typedef enum int {
   SumR11   = 0,
@@ -196,6 +198,18 @@ class hds_cal_solution;
     real ratio;
     ratio = conditioning / 16.0;
     return ratio > 1.0 ? ratio : 1.0;
+  endfunction
+
+  // Largest difference of a reported magnitude ratio from the solve's
+  // ratio. Past the table's gain ratio only the truncation of the two
+  // magnitudes is allowed on top, because the table gives nothing there.
+  function real ratio_tolerance(real ratio);
+    real weaker;
+    real tolerance;
+    weaker    = ratio > 1.0 ? 1.0 / ratio : ratio;
+    tolerance = ratio * error_scale() / 4096.0;
+    if (weaker < TableGainRatio) tolerance += 2.0 / 32768.0 * (1.0 + ratio);
+    return tolerance;
   endfunction
 endclass
 

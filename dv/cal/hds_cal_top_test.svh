@@ -337,7 +337,7 @@ class hds_cal_test extends hds_base_test;
         ratio_unit  = real'(outcome.mag2) / real'(outcome.mag1);
         ratio_model = cabs(solution.gain2) / cabs(solution.gain1);
         check((ratio_unit > ratio_model ? ratio_unit - ratio_model : ratio_model - ratio_unit)
-              <= ratio_model * scale / 4096.0 + 2.0 / 32768.0 * (1.0 + ratio_model),
+              <= solution.ratio_tolerance(ratio_model),
               $sformatf("magnitude ratio %f, model %f", ratio_unit, ratio_model));
       end else begin
         fail($sformatf("magnitude of G1 is %0d", outcome.mag1));

@@ -835,7 +835,7 @@ module hds_cal_tb;
       end
       if (ratio_unit >= 0.0) begin
         expect_true((ratio_unit > ratio_model ? ratio_unit - ratio_model : ratio_model - ratio_unit)
-                    <= ratio_model * scale / 4096.0 + 2.0 / 32768.0 * (1.0 + ratio_model),
+                    <= solution.ratio_tolerance(ratio_model),
                     $sformatf("magnitude ratio %f, model %f", ratio_unit, ratio_model));
       end
       expect_true(cal_regs_result.gain1_mag[15] || cal_regs_result.gain2_mag[15],
