@@ -200,16 +200,16 @@ class hds_cal_solution;
     return ratio > 1.0 ? ratio : 1.0;
   endfunction
 
-  // Largest difference of a reported magnitude ratio from the solve's
-  // ratio. Past the table's gain ratio only the truncation of the two
-  // magnitudes is allowed on top, because the table gives nothing there.
-  function real ratio_tolerance(real ratio);
+  // Reported magnitude ratio against the solve's ratio. Past the table's
+  // gain ratio only the truncation of the two magnitudes is allowed on top,
+  // because the table gives nothing there.
+  function bit ratio_within(real reported, real ratio);
     real weaker;
     real tolerance;
     weaker    = ratio > 1.0 ? 1.0 / ratio : ratio;
     tolerance = ratio * error_scale() / 4096.0;
     if (weaker < TableGainRatio) tolerance += 2.0 / 32768.0 * (1.0 + ratio);
-    return tolerance;
+    return (reported > ratio ? reported - ratio : ratio - reported) <= tolerance;
   endfunction
 endclass
 

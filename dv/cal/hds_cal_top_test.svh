@@ -336,8 +336,7 @@ class hds_cal_test extends hds_base_test;
       if (outcome.mag1 != 0 && cabs(solution.gain1) > 0.0) begin
         ratio_unit  = real'(outcome.mag2) / real'(outcome.mag1);
         ratio_model = cabs(solution.gain2) / cabs(solution.gain1);
-        check((ratio_unit > ratio_model ? ratio_unit - ratio_model : ratio_model - ratio_unit)
-              <= solution.ratio_tolerance(ratio_model),
+        check(solution.ratio_within(ratio_unit, ratio_model),
               $sformatf("magnitude ratio %f, model %f", ratio_unit, ratio_model));
       end else begin
         fail($sformatf("magnitude of G1 is %0d", outcome.mag1));

@@ -834,8 +834,7 @@ module hds_cal_tb;
                        cal_regs_result.gain1_mag, cal_regs_result.gain2_mag));
       end
       if (ratio_unit >= 0.0) begin
-        expect_true((ratio_unit > ratio_model ? ratio_unit - ratio_model : ratio_model - ratio_unit)
-                    <= solution.ratio_tolerance(ratio_model),
+        expect_true(solution.ratio_within(ratio_unit, ratio_model),
                     $sformatf("magnitude ratio %f, model %f", ratio_unit, ratio_model));
       end
       expect_true(cal_regs_result.gain1_mag[15] || cal_regs_result.gain2_mag[15],
