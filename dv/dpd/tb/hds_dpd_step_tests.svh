@@ -58,6 +58,11 @@ class hds_dpd_step_log extends hds_dpd_model_observer;
     end
   endfunction
 
+  // At least the given number of steps, of both signs
+  function bit both_signs(int unsigned counts[2], int unsigned minimum);
+    return counts[0] + counts[1] >= minimum && counts[0] > 0 && counts[1] > 0;
+  endfunction
+
   function string summary();
     string text = "";
     foreach (by_exp[exponent]) begin
@@ -98,11 +103,8 @@ class hds_dpd_step_edge_test extends hds_dpd_gain_test;
   endfunction
 
   function bit targets_met();
-    return steps.at_edge[0] + steps.at_edge[1] >= EdgeMin && steps.at_edge[0] > 0 &&
-           steps.at_edge[1] > 0 && steps.below[0] + steps.below[1] >= SideMin &&
-           steps.below[0] > 0 && steps.below[1] > 0 &&
-           steps.above[0] + steps.above[1] >= SideMin && steps.above[0] > 0 &&
-           steps.above[1] > 0;
+    return steps.both_signs(steps.at_edge, EdgeMin) && steps.both_signs(steps.below, SideMin) &&
+           steps.both_signs(steps.above, SideMin);
   endfunction
 
   virtual task run();
@@ -130,18 +132,14 @@ class hds_dpd_step_edge_test extends hds_dpd_gain_test;
     note(steps.summary());
 
     check(gains.refused == 0, $sformatf("%0d blocks refused with a QMIN of zero", gains.refused));
-    check(steps.at_edge[0] + steps.at_edge[1] >= EdgeMin,
-          $sformatf("%0d steps at X = 26 that only the saturation clamps, %0d expected",
-                    steps.at_edge[0] + steps.at_edge[1], EdgeMin));
-    check(steps.at_edge[0] > 0 && steps.at_edge[1] > 0,
-          $sformatf("steps at X = 26 that only the saturation clamps: %0d positive, %0d negative",
-                    steps.at_edge[0], steps.at_edge[1]));
-    check(steps.below[0] + steps.below[1] >= SideMin && steps.below[0] > 0 &&
-          steps.below[1] > 0,
+    check(steps.both_signs(steps.at_edge, EdgeMin),
+          $sformatf({"steps at X = 26 that only the saturation clamps: %0d positive, %0d ",
+                     "negative, %0d of both signs expected"}, steps.at_edge[0],
+                    steps.at_edge[1], EdgeMin));
+    check(steps.both_signs(steps.below, SideMin),
           $sformatf("steps at X = 25: %0d positive, %0d negative, %0d of both signs expected",
                     steps.below[0], steps.below[1], SideMin));
-    check(steps.above[0] + steps.above[1] >= SideMin && steps.above[0] > 0 &&
-          steps.above[1] > 0,
+    check(steps.both_signs(steps.above, SideMin),
           $sformatf({"steps at X of 27 or more: %0d positive, %0d negative, %0d of both ",
                      "signs expected"}, steps.above[0], steps.above[1], SideMin));
   endtask
